@@ -1,0 +1,946 @@
+Tealby-ME interface specification
+=================================
+
+Tealby-ME estimates motion for one luma picture per job. Software queues jobs
+over APB, the block reads the source picture, one or two reference pictures, a
+QP map and optionally the prior frame's motion field over one AXI4 master port,
+and for every 64x64 CTU it sends one record to mode decision over AXI4-Stream
+and writes one row of motion-field entries back to memory. This document
+defines everything that can be seen at those ports. The reference model and
+every test are written from it, so where the text and the RTL disagree, this
+text is the one that is right unless it is changed first.
+
+Both builds are the same RTL with a different configuration struct. Sizes that
+differ are given per build as large / small.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Property
+     - Large
+     - Small
+   * - Sample depth
+     - 8 or 10 bits per job
+     - 8 bits
+   * - Reference lanes
+     - 2 (L0, L1)
+     - 1 (L0)
+   * - Build range RX x RY, integer samples
+     - [-128,128) x [-64,64)
+     - [-64,64) x [-64,64)
+   * - AMP and bi-prediction
+     - yes
+     - no
+   * - PUs per lane per CTU
+     - 337
+     - 169
+   * - AXI data width, reads in flight
+     - 256 bits, 64
+     - 128 bits, 64
+   * - Cycles per candidate (P)
+     - 1
+     - 4
+   * - Record length in 128-bit beats
+     - 762
+     - 172
+   * - Drain bound
+     - 16,384 cycles
+     - 8,192 cycles
+
+The read limit of 64 bursts in flight keeps the requirements' bytes in flight
+(16 x 512 bytes and 8 x 512 bytes) with the row-sized bursts that a strip fetch
+produces: 64 x 128 bytes at 10 bits, and 64 x 64 bytes at 8 bits.
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i``. The bus ports are packed structs from
+``tme_pkg`` and are passed to the top as type parameters.
+
+.. list-table:: tme_top ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - clk_i
+     - in
+     - logic
+     - Engine and bus clock, 384 MHz in the reference flow
+   * - rst_ni
+     - in
+     - logic
+     - Active-low asynchronous reset, released synchronously by the SoC
+   * - apb_req_i
+     - in
+     - apb_req_t
+     - APB4 request: paddr[11:0], pprot, psel, penable, pwrite, pwdata, pstrb
+   * - apb_rsp_o
+     - out
+     - apb_rsp_t
+     - APB4 response: pready, prdata, pslverr
+   * - axi_req_o
+     - out
+     - axi256_req_t / axi128_req_t
+     - AXI4 master AW, W, AR channels with their valids, BREADY and RREADY
+   * - axi_rsp_i
+     - in
+     - axi256_rsp_t / axi128_rsp_t
+     - AXI4 AWREADY, WREADY, ARREADY, B and R channels with their valids
+   * - rec_req_o
+     - out
+     - rec_req_t
+     - AXI4-Stream record: tdata[127:0], tlast, tvalid
+   * - rec_rsp_i
+     - in
+     - rec_rsp_t
+     - AXI4-Stream tready
+   * - irq_o
+     - out
+     - logic
+     - Level interrupt, the OR of the enabled interrupt status bits
+
+The top has one parameter ``Cfg`` of type ``tme_cfg_t`` (``TmeCfgLarge`` or
+``TmeCfgSmall``) and the type parameters ``apb_req_t``, ``apb_rsp_t``,
+``axi_req_t``, ``axi_rsp_t``, ``rec_req_t`` and ``rec_rsp_t``. The wrappers
+``tme_top_large`` and ``tme_top_small`` bind them for each build.
+
+Reset
+-----
+
+There is one clock domain and one reset. While ``rst_ni`` is low, no port
+accepts or offers a transfer: PREADY, RREADY, BREADY, AWVALID, WVALID, ARVALID
+and TVALID are low, and ``irq_o`` is low. Reset clears the job queue, the
+staging and shadow registers, the status and interrupt bits, the lambda table,
+the microcode store, the line buffer and every control state. The first APB
+access after ``rst_ni`` rises is served normally, with no wait state.
+
+Reset forgets every outstanding AXI transfer. The block must therefore only be
+reset in mid-traffic when the AXI interconnect and the stream sink attached to
+it are reset in the same event. Otherwise software must abort the running job,
+wait for abort-done, and reset only with the queue empty and the engine idle
+(STATUS.busy low). A reset that breaks this rule can take stale read data as
+samples of the next job, and this is not detected.
+
+APB slave
+---------
+
+The slave has no wait states: PREADY is high in every access phase outside
+reset. Every register is 32 bits wide at a word address. PSTRB and PPROT are
+ignored, and a write always writes the whole word. Reads of reserved bits return
+zero. An access to an address that is not in the map reads zero, writes
+nothing and answers with PSLVERR. A write to a read-only register is ignored
+and answered with PSLVERR. A read of a write-only register returns zero without
+error.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x544D4530
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [1:0] lanes, [2] AMP, [3] bi-prediction, [4] 10-bit capable, [15:8] RX, [23:16] RY, [31:24] absolute-difference array side
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] busy (a job is running or draining), [1] abort drain in progress, [4:2] queue count 0 to 4, [5] queue full, [31:16] tag of the running job, zero when idle
+   * - 0x00C
+     - ABORT
+     - WO
+     - --
+     - [15:0] tag of the job to abort
+   * - 0x010
+     - INT_STATUS
+     - RW1C
+     - 0
+     - [0] job done, [1] job rejected, [2] CTU marked, [3] write error, [4] queue overflow, [5] abort done
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 0
+     - Same bit positions as INT_STATUS
+   * - 0x018
+     - DONE_INFO
+     - RO
+     - 0
+     - [15:0] tag of the last job that completed, [31:16] its number of marked CTUs, saturating at 65,535
+   * - 0x01C
+     - REJECT_INFO
+     - RO
+     - 0
+     - [15:0] tag of the last rejected job, [19:16] its reason code
+   * - 0x020
+     - ABORT_INFO
+     - RO
+     - 0
+     - [15:0] tag written by the last accepted ABORT write, [16] that write stopped a job
+   * - 0x024
+     - PUSH
+     - WO
+     - --
+     - Any write copies the staging registers into the job queue
+   * - 0x040
+     - JOB_SIZE
+     - RW
+     - 0
+     - [12:0] width, [28:16] height, in samples
+   * - 0x044
+     - JOB_CTRL
+     - RW
+     - 0
+     - [0] 10-bit samples, [2:1] number of references, [3] temporal field present, [4] refinement enable, [5] AMP enable, [6] bi-prediction enable, [11:8] program index, [31:16] job tag
+   * - 0x048
+     - JOB_RANGE
+     - RW
+     - 0
+     - [7:0] range x, [23:16] range y, in integer samples (value 128 is written as 0x80)
+   * - 0x04C
+     - JOB_BUDGET
+     - RW
+     - 0
+     - [19:0] search cycle budget per lane per CTU
+   * - 0x050
+     - SRC_BASE
+     - RW
+     - 0
+     - Source picture byte address
+   * - 0x054
+     - SRC_STRIDE
+     - RW
+     - 0
+     - Source row pitch in bytes
+   * - 0x058
+     - REF0_BASE
+     - RW
+     - 0
+     - L0 reference byte address
+   * - 0x05C
+     - REF0_STRIDE
+     - RW
+     - 0
+     - L0 reference row pitch
+   * - 0x060
+     - REF1_BASE
+     - RW
+     - 0
+     - L1 reference byte address
+   * - 0x064
+     - REF1_STRIDE
+     - RW
+     - 0
+     - L1 reference row pitch
+   * - 0x068
+     - QP_BASE
+     - RW
+     - 0
+     - QP map byte address, one byte per CTU
+   * - 0x06C
+     - QP_STRIDE
+     - RW
+     - 0
+     - QP map row pitch in bytes
+   * - 0x070
+     - FIN_BASE
+     - RW
+     - 0
+     - Motion field read for temporal predictors
+   * - 0x074
+     - FIN_STRIDE
+     - RW
+     - 0
+     - Its row pitch in bytes
+   * - 0x078
+     - FOUT_BASE
+     - RW
+     - 0
+     - Motion field written by this job
+   * - 0x07C
+     - FOUT_STRIDE
+     - RW
+     - 0
+     - Its row pitch in bytes
+   * - 0x080
+     - TSCALE
+     - RW
+     - 0
+     - [15:0] L0 and [31:16] L1 temporal scale factor, signed, 256 is 1.0
+   * - 0x0C0 to 0x100
+     - SHADOW
+     - RO
+     - 0
+     - The running job's copy of 0x040 to 0x080, at the same order and offset plus 0x80, zero when no job runs
+   * - 0x200 to 0x2CC
+     - LAMBDA[q]
+     - RW, idle only
+     - 0
+     - Entry for QP q = (offset - 0x200) / 4, [15:0] unsigned lambda with 4 fraction bits
+   * - 0x400 to 0x7FC
+     - STEP[p][s]
+     - RW, idle only
+     - 0
+     - Microcode, step s of program p at 0x400 + 64p + 8s (low word) and +4 (high word)
+
+A write to LAMBDA or STEP is accepted only while the engine is idle (STATUS.busy
+low) and the queue is empty. At any other time it is ignored and answered with
+PSLVERR. A running job therefore always sees stable tables. Reads are allowed
+at any time. The staging registers read back what was written, with undefined
+bits as zero.
+
+Interrupts
+~~~~~~~~~~
+
+Each INT_STATUS bit is set by its event and cleared by writing 1 to it. When a
+write that clears a bit meets a new event for the same bit in the same cycle,
+the bit stays set. ``irq_o`` is the OR of INT_STATUS AND INT_ENABLE and is a
+registered level.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - 0 done
+     - A job has sent its last record and received its last write response
+   * - 1 rejected
+     - The job at the head of the queue fails validation
+   * - 2 marked
+     - A record with the marked flag set is accepted by the sink
+   * - 3 write error
+     - A write response is SLVERR or DECERR
+   * - 4 overflow
+     - A PUSH write finds the queue full
+   * - 5 abort done
+     - An ABORT write has been handled (see Abort)
+
+Jobs
+----
+
+Software writes the staging registers and then PUSH. If the queue holds fewer
+than four jobs at the start of the cycle in which the PUSH access completes,
+the staging set is appended to the queue. Otherwise the push is ignored,
+answered with PSLVERR and INT_STATUS.overflow is set. A job that leaves the
+queue in the same cycle does not make room for that push. The staging registers
+keep their values after a push.
+
+Jobs run one after another in push order. When the engine is idle and the queue
+is not empty, the head job is validated. A valid job becomes the running job:
+its fields are copied into SHADOW, its program is copied out of the microcode
+store, the line buffer is cleared and fetching starts. A rejected job sets
+REJECT_INFO and INT_STATUS.rejected and is dropped, and the next job is
+validated. A job ends when its last record has been accepted by the sink and
+the last write response of its motion field has arrived. DONE_INFO and
+INT_STATUS.done are then set, and the next job can start in the following cycle.
+
+Validation
+~~~~~~~~~~
+
+The checks below are applied in code order and the first one that fails gives
+the reason code. ``bps`` is the bytes per sample (1 at 8 bits, 2 at 10 bits).
+CTU columns are ceil(W/64), CTU rows ceil(H/64), block columns ceil(W/16) and
+block rows ceil(H/16).
+
+.. list-table:: Reject reasons
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Rejected when
+   * - 1
+     - size
+     - Width or height is 0, not a multiple of 8, width above 4096 or height above 2176
+   * - 2
+     - depth
+     - 10-bit samples requested on the small build
+   * - 3
+     - alignment
+     - A base or stride in use is not a multiple of 64 bytes (source, every enabled reference, QP map, field out, and field in when the temporal flag is set)
+   * - 4
+     - stride
+     - Source or reference stride below W x bps, QP stride below the CTU columns, field stride below 16 x block columns
+   * - 5
+     - references
+     - Number of references 0, or above the build's lanes
+   * - 6
+     - range
+     - Range x of 0 or above RX, range y of 0 or above RY
+   * - 7
+     - budget
+     - Budget of 0
+   * - 8
+     - program
+     - An illegal step word before the first last flag, or no last flag in 8 steps (see Microcode)
+   * - 9
+     - feature
+     - AMP or bi-prediction enabled on a build without it, or bi-prediction with fewer than two references
+
+Abort
+~~~~~
+
+An ABORT write carries a job tag. If a job is running, no abort is draining and
+the tag equals the running job's tag, the write starts an abort of that job.
+If no job is running, or the tag does not match, the write stops nothing:
+ABORT_INFO is set to the tag with stopped clear and INT_STATUS.abort-done is
+set at once. A write to ABORT while an abort drains is ignored and answered
+with PSLVERR. Every accepted ABORT write therefore raises abort-done exactly
+once, and the tag in the write makes sure that an abort meant for a job that
+has just ended cannot stop the next one. If the last write response of a job
+and an ABORT write with its tag meet in the same cycle, the job completes
+normally and the abort finds no running job.
+
+An abort drains the job as follows. No new read is issued, and outstanding reads
+complete and their data is dropped. The search and refinement stop. A record
+whose first beat has already been offered (TVALID high) is sent to its end,
+and no further record of the job is offered. No new motion-field burst is
+started, and every burst whose address has been issued completes with all its
+data beats. When the last of these responses has arrived, ABORT_INFO is set
+with stopped set, INT_STATUS.abort-done is set and the engine is idle. No done
+interrupt is raised for an aborted job. The queue is kept, and the next job is
+validated after the drain.
+
+Memory formats
+--------------
+
+A sample is one byte at 8 bits, and one little-endian 16-bit word at 10 bits,
+of which bits 15:10 are ignored. Sample (x, y) of a picture lies at
+``base + y * stride + x * bps``. The source and both references share the
+job's width, height and depth.
+
+The QP map holds one byte per CTU at ``qp_base + cy * qp_stride + cx``. A value
+above 51 is used as 51.
+
+The motion field holds one 16-byte entry per 16x16 block, ceil(W/16) entries
+per row and ceil(H/16) rows, with the entry of block (bx, by) at
+``base + by * stride + 16 * bx``. Only entries of blocks that hold picture
+samples are read or written, so a buffer of ceil(H/16) x stride bytes is never
+overrun.
+
+.. list-table:: Motion-field entry (little-endian bytes)
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 1
+     - L0 MV x, signed, quarter samples
+   * - 2 to 3
+     - L0 MV y
+   * - 4 to 5
+     - L1 MV x
+   * - 6 to 7
+     - L1 MV y
+   * - 8
+     - bit 0 L0 valid, bit 1 L1 valid, other bits zero
+   * - 9 to 15
+     - zero
+
+AXI master
+----------
+
+Reads
+~~~~~
+
+Every read is an INCR burst at full bus width (ARSIZE 5 / 4), ARCACHE 0011,
+ARPROT 000, and never crosses a 4 KB boundary. The read ID gives the stream:
+0 for source and QP map, 1 for L0 strips, 2 for L1 strips and 3 for the motion
+field. At most 64 read bursts are outstanding. A burst is issued only when the
+place its data lands in is free, so RREADY is high whenever ``rst_ni`` is high.
+Responses of one ID return in order, and responses of different IDs may be
+interleaved beat by beat. The order in which bursts are issued is not specified
+and tests must not depend on it.
+
+A row read covers ``n`` samples from column ``x0`` and is
+``roundup(n * bps, bus bytes)`` bytes long from the address of sample
+``(x0, y)``. The extra bytes of the last beat lie inside the row pitch, because
+strides are multiples of 64 bytes. A row that would cross a 4 KB boundary, which
+can only happen for a 128-byte row at 10 bits, is issued as two bursts split at
+the boundary, and the two are reserved and issued together.
+
+For CTU (cx, cy) the block reads:
+
+.. list-table:: Reads per CTU
+   :header-rows: 1
+
+   * - Stream
+     - What
+     - Rows
+   * - Source
+     - Columns 64cx to min(64cx+63, W-1)
+     - Picture rows 64cy to min(64cy+63, H-1)
+   * - QP map
+     - One beat holding byte cx of QP row cy
+     - One
+   * - Motion field in (temporal flag set)
+     - Entries 4cx to min(4cx+3, ceil(W/16)-1)
+     - Block rows 4cy+1 to min(4cy+3, ceil(H/16)-1)
+   * - Strip s of each enabled lane
+     - Columns 64s to min(64s+63, W-1)
+     - Picture rows 64cy-RY-3 to 64cy+63+RY+4 that lie inside the picture
+
+The strip fetched for CTU cx is s = cx + RX/64, the right edge of its search
+window. The first CTU of a row also fetches strips 0 to RX/64 - 1. Strips with
+s at or beyond the CTU columns are not fetched. Samples outside the picture are
+never read, and every interior CTU therefore reads exactly one strip of
+(64+2RY+8) rows per lane.
+
+Writes
+~~~~~~
+
+Each CTU writes its motion-field entries as one burst per block row 4cy to
+min(4cy+3, ceil(H/16)-1), at ``fout_base + by * fout_stride + 64cx``, covering
+entries 4cx to min(4cx+3, ceil(W/16)-1). The burst is INCR at full width with
+AWID 0, AWCACHE 0011, and WSTRB covers exactly the entry bytes (at 256 bits a
+single trailing entry fills the low half of its beat). SLVERR or DECERR on B
+sets INT_STATUS.write-error, and the job continues. The order of motion-field
+bursts relative to records is not specified.
+
+Read errors
+~~~~~~~~~~~
+
+A read response of SLVERR or DECERR marks the CTUs that use its data.
+
+* A source or QP error marks that CTU.
+* A motion-field error marks that CTU.
+* A strip error marks every CTU whose refinement window contains the strip,
+  that is strips cx - RX/64 - 1 to cx + RX/64 + 1 of any enabled lane.
+
+The refinement window is used whether or not refinement is enabled, so a
+CTU's mark does not depend on the job's refinement flag. A CTU's mark is
+settled from all these strips before the next CTU picks its predictors, because
+every strip of the window has landed by then. A marked CTU reports no result
+(see Record), writes motion-field entries with zero MVs and clear valid bits,
+and its results are unavailable to every predictor. Marks clear as the bad
+strip leaves the window, so later CTUs recover, and the job continues.
+
+Integer search
+--------------
+
+The search runs per lane over five search units in the order D, Q0, Q1, Q2,
+Q3. Quarter Qk (qx = k mod 2, qy = k div 2) covers the 32x32 samples at
+(64cx + 32qx, 64cy + 32qy). D is the whole CTU decimated 2:1 in both
+directions. All samples are truncated to their top 5 bits before the search:
+``t(s) = s >> 3`` at 8 bits and ``s >> 5`` at 10 bits.
+
+For a candidate MV (mx, my) in integer samples, the unit compares these
+32x32 blocks, with i the column and j the row, both 0 to 31:
+
+* Qk: source S(64cx + 32qx + i, 64cy + 32qy + j) against reference
+  R(64cx + 32qx + mx + i, 64cy + 32qy + my + j).
+* D: source S(64cx + 2i, 64cy + 2j) against reference
+  R(64cx + mx + 2i, 64cy + my + 2j).
+
+S and R read outside the picture return the nearest edge sample, that is the
+sample at (clamp(x, 0, W-1), clamp(y, 0, H-1)), exactly as a decoder pads its
+reference.
+
+Microcode
+~~~~~~~~~
+
+A program is a list of up to 8 steps, each a 64-bit word written as two APB
+words.
+
+.. list-table:: Step word, low word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Legal values
+   * - 2:0
+     - start source
+     - 0 zero, 1 spatial, 2 temporal, 3 MVP, 4 prior best (not in step 1)
+   * - 3
+     - last step
+     - 0 or 1
+   * - 5:4
+     - rate
+     - 1 or 2
+   * - 15:8
+     - start offset x, signed
+     - any
+   * - 23:16
+     - start offset y, signed
+     - any
+   * - 31:24
+     - reserved
+     - ignored
+
+.. list-table:: Step word, high word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Legal values
+   * - 7:0
+     - half-width hw
+     - 0 to RX
+   * - 15:8
+     - half-height hh
+     - 0 to RY
+   * - 23:16
+     - corner c
+     - 0 to min(hw, hh)
+   * - 31:24
+     - reserved
+     - ignored
+
+The reset value of a step word has rate 0 and is illegal, so a job whose
+program was never written is rejected. Steps after the first last flag are not
+checked.
+
+Start points
+~~~~~~~~~~~~
+
+Each unit has three predictors in quarter samples, fixed when the CTU's search
+starts (see Predictors): spatial, temporal and MVP. A predictor p is turned
+into integer samples as ``(p + 2) >>> 2``. The base point of a step is zero,
+the unit's spatial, temporal or MVP predictor, or, for prior best, the integer
+MV of the best candidate of the unit's 2Nx2N PU (32x32 for a quarter, 64x64 for
+D) over all earlier steps. The start point is the base plus the step's offset,
+clamped into the job's range [-range_x, range_x - 1] x [-range_y, range_y - 1]
+to the nearest point of the same parity in each axis:
+
+* below the range: ``lo`` if ``lo - v`` is even, otherwise ``lo + 1``;
+* above the range: ``hi`` if ``v - hi`` is even, otherwise ``hi - 1``.
+
+For example, with range x 128 a temporal base of -140 with offsets 0 and 1
+starts at -128 and -127, so the four-offset scheme keeps its four lattice
+phases at the edge. With a range of 1 (points -1 and 0) the clamp is exact.
+
+Hexagon and lattice
+~~~~~~~~~~~~~~~~~~~
+
+The lattice step g is the rate for the quarters and always 2 for D, because D's
+samples are decimated. The window of a step around start point (sx, sy) holds
+the points (sx + dx, sy + dy) with dy a multiple of g and |dy| <= hh, and in
+each row dx a multiple of g with
+``|dx| <= hw - max(0, c - (hh - |dy|))``. A corner of 0 gives a rectangle, and a
+corner equal to the half-height gives 45-degree corners when hw >= hh. Points
+outside the job's range are skipped and never evaluated. The start point is
+always a visited point, so every unit pass visits at least one candidate.
+
+The visiting order is a snake. Rows that hold at least one point inside the
+range are taken from the top (smallest dy), and numbered 0, 1, 2 and so on in
+that order. Even-numbered rows are walked left to right and odd-numbered rows
+right to left. A program runs step-major: step 1 over D, Q0, Q1, Q2 and Q3,
+then step 2 over the same units, until the step with the last flag.
+
+Cycle accounting
+~~~~~~~~~~~~~~~~
+
+The budget and the search-cycle fields of the record count each lane's search
+of a CTU with the costs below. Transposition and everything outside the search
+are not counted. P is the cycles per evaluated candidate (1 / 4).
+
+.. list-table:: Cycle costs
+   :header-rows: 1
+
+   * - Event
+     - Cycles
+   * - Step gap, at the start of every step including the first
+     - 4
+   * - Reload of the array at the first candidate of a unit pass
+     - 32
+   * - Evaluation of a candidate
+     - P
+   * - Skipped shift between two consecutive candidates a and b of a pass
+     - ``ceil(|bx-ax|/2) + ceil(|by-ay|/2) - 1``
+
+The array shifts by at most two samples in one direction per cycle, and the
+last shift of a move is overlapped with the evaluation, so a move to the next
+point in the same row or to the next row straight below costs nothing extra.
+For example, a rate-2 row walk costs P per candidate, and the step from the
+right end of a row at dx = 10 to the right end of the next row at dx = 12
+costs one skipped shift.
+
+Budget stop and drain
+~~~~~~~~~~~~~~~~~~~~~
+
+Let T be the cycle count when a candidate's evaluation ends, with every earlier
+event counted. A candidate is visited only if T is at most the job's budget.
+At the first candidate that would end past the budget the lane stops, and that
+candidate and all later ones are not visited. The lane's search-cycle count is
+T of the last visited candidate, and its budget-stop flag is set when a
+candidate was dropped in this way.
+
+After a stop, every unit that has no visited candidate gets the start point of
+its step-1 pass evaluated, in unit order. These drain candidates are costed and
+tracked like any other but are not counted in the search cycles. Every PU
+therefore reports a visited candidate.
+
+With an always-ready sink and read latency of at most 64 cycles, the last beat
+of every record is accepted no more than budget + drain bound cycles after the
+last beat of the previous record of the same job, and the first record of a job
+no more than twice that after the job starts. The testbench asserts this.
+
+Predictors
+~~~~~~~~~~
+
+Each unit u of each lane l has three predictors, chosen when the lane starts
+the CTU's search and never changed during it. They come only from outside the
+current CTU.
+
+Left
+   The integer result (integer best MV times 4) of the left CTU, same lane:
+   its 64x64 PU for D, its Q1 32x32 PU for Q0 and Q1, and its Q3 32x32 PU for
+   Q2 and Q3. Available when cx > 0 and the left CTU is not marked.
+
+Above
+   The line-buffer entry of lane l in the block row just above the CTU, at
+   block column 4cx+1 for Q0 and Q2, 4cx+3 for Q1 and Q3, and for D 4cx+4 when
+   cx+1 is a CTU column, otherwise 4cx+3. Available when cy > 0, the column is
+   below ceil(W/16) and the entry is valid.
+
+Temporal
+   With the temporal flag set, the motion-field entry at block (4cx+2, 4cy+2)
+   for D and (4cx+2qx+1, 4cy+2qy+1) for Qk, if that block is inside
+   ceil(W/16) x ceil(H/16) and its lane-l valid bit is set. Each component v is
+   scaled as ``(v * f + 128) >>> 8`` with f the lane's signed TSCALE factor, and
+   clamped to [-2048, 2047].
+
+The MVP is the first available of left, above and temporal, otherwise zero.
+The spatial predictor is left if available, otherwise above, otherwise zero.
+The temporal predictor is the scaled temporal entry if available, otherwise
+zero.
+
+The line buffer holds per lane the final MV of the 16x16 2Nx2N PU of each block
+in the bottom block row of the last CTU written above it, with a valid bit. A
+CTU writes its four entries (fewer at the right picture edge) when its results
+are final. The entries are valid when the lane is enabled and the CTU is not
+marked. All valid bits are cleared at job start. The search of CTU (cx, cy)
+with cy > 0 starts only after the line-buffer writes of CTUs (cx, cy-1) and, if
+it exists, (cx+1, cy-1). In a picture five or more CTUs wide this never
+stalls.
+
+Costs and trackers
+~~~~~~~~~~~~~~~~~~
+
+The IME SAD of a PU is the sum of |t(S) - t(R)| over the PU's samples in the
+unit, times 8 for a quarter and times 32 for D, so it is in 8-bit sample units
+at either depth. The MVD is ``4 * mv - mvp`` in quarter samples, and its
+estimated length is the signed Exp-Golomb length summed over both components:
+``2 * floor(log2(u)) + 1`` with ``u = 2v`` for v > 0 and ``u = 1 - 2v``
+otherwise. The cost is
+
+``cost = distortion + ((lambda * bits + 8) >> 4)``
+
+with lambda the table entry for the CTU's QP. Each PU of each lane keeps the
+candidate with the least (cost, |mvd.x| + |mvd.y|, mv.y, mv.x), compared in
+that order with signed MVs. Every candidate of a unit pass, drain candidates
+included, updates every PU of that unit.
+
+Refinement
+----------
+
+With the refinement flag set, each lane refines every 2Nx2N PU and, for each CU
+of 16x16 and above, both PUs of the split with the least summed integer cost
+(ties to the lower PU index). A PU is evaluated at 9 half-sample positions (the
+integer best and its 8 neighbours at +-2 quarter samples) and then at the 8
+quarter-sample neighbours of the half-sample winner, interpolated with the HEVC
+8-tap luma filter and its 14-bit intermediate precision from the full-precision
+reference. Positions outside [-4 range_x, 4 range_x - 4] x
+[-4 range_y, 4 range_y - 4] are not eligible. The distortion is the 8x8
+Hadamard SATD (4x4 for PUs with a side of 4 or 12), normalized as in HM, and
+shifted right by bit depth minus 8. The cost is the SATD plus the lambda term
+against the unit's MVP, and the same tracker order picks the winner. The
+reported SAD is the full-precision SAD at the winning MV in 8-bit units. PUs
+not refined keep their integer result with SATD marked not computed.
+Refinement is not built in this revision, and a job with the flag set is run
+as if it were clear.
+
+Bi-prediction (large build) averages the final L0 and L1 predictions of each
+2Nx2N PU with the HEVC default weighted prediction, and reports SAD, SATD and
+the cost with both MVD lengths added. It is not built in this revision, and
+its entries carry no result.
+
+Record
+------
+
+Each CTU produces one AXI4-Stream packet of RecordBeats 128-bit beats, in
+raster order, with TLAST on the last beat. Beats 0 to 2 are the header, then
+come the PU entries of lane 0 and lane 1 (large build) in PU order, then in
+the large build one bi-prediction entry per 2Nx2N PU.
+
+.. list-table:: Header beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - CTU column cx
+   * - 15:8
+     - CTU row cy
+   * - 31:16
+     - Job tag
+   * - 37:32
+     - QP used (after the clamp to 51)
+   * - 55:40
+     - Lambda used
+   * - 56
+     - Marked
+   * - 57
+     - Last CTU of its row
+   * - 58
+     - Last CTU of the picture
+   * - 59
+     - Source or QP read error
+   * - 60
+     - Strip read error in the refinement window
+   * - 61
+     - Motion-field read error
+   * - 62
+     - Refinement enabled
+   * - 63
+     - Temporal flag of the job
+   * - 64
+     - Budget stop, lane 0
+   * - 65
+     - Budget stop, lane 1
+   * - 67:66
+     - Number of references of the job
+   * - 91:72
+     - Search cycles, lane 0
+   * - 111:92
+     - Search cycles, lane 1
+   * - 127:112
+     - CTU raster index, cy x CTU columns + cx
+
+Beat 1 holds the MVPs of lane 0 and beat 2 those of lane 1, for unit u (D=0,
+Q0=1 to Q3=4) x in bits [24u+11:24u] and y in [24u+23:24u+12], signed quarter
+samples. Bits 127:120 are zero. All other bits are zero. In a marked CTU only
+the position, tag, flags, job fields and raster index of beat 0 are set, and
+QP, lambda, budget-stop, search cycles and beats 1 and 2 are zero. Beat 2 is
+zero when lane 1 is not enabled.
+
+.. list-table:: PU entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - MV x, signed quarter samples
+   * - 31:16
+     - MV y
+   * - 55:32
+     - SAD, 8-bit units
+   * - 79:56
+     - SATD, 8-bit units
+   * - 107:80
+     - Cost
+   * - 108
+     - Valid
+   * - 109
+     - Inside: the PU's whole CU lies inside the picture
+   * - 110
+     - Refined
+   * - 111
+     - SATD valid
+   * - 120:112
+     - PU index within the lane
+   * - 127:121
+     - Zero
+
+Without refinement an entry gives MV = 4 x the integer best, the IME SAD, SATD
+0, the IME cost, valid set, refined and SATD-valid clear. An entry that carries
+no result (marked CTU, a lane or feature the job does not enable, or a
+bi-prediction entry in this revision) is zero except for its PU index and the
+inside flag.
+
+PU order
+~~~~~~~~
+
+Lane entries are numbered by PU index. Indices 0 to 12 / 0 to 4 are the D
+unit's PUs, then come the PUs of Q0, Q1, Q2 and Q3, 81 / 41 each. A unit's list
+is built from CU lists with PU rectangles (x, y, w, h) relative to the CU of
+side n:
+
+.. list-table:: PUs of one CU of side n
+   :header-rows: 1
+
+   * - Position
+     - Shape
+     - Rectangle
+   * - 0
+     - 2Nx2N
+     - (0, 0, n, n)
+   * - 1, 2
+     - 2NxN top, bottom
+     - (0, 0, n, n/2), (0, n/2, n, n/2)
+   * - 3, 4
+     - Nx2N left, right
+     - (0, 0, n/2, n), (n/2, 0, n/2, n)
+   * - 5, 6
+     - 2NxnU top, bottom (AMP)
+     - (0, 0, n, n/4), (0, n/4, n, 3n/4)
+   * - 7, 8
+     - 2NxnD top, bottom (AMP)
+     - (0, 0, n, 3n/4), (0, 3n/4, n, n/4)
+   * - 9, 10
+     - nLx2N left, right (AMP)
+     - (0, 0, n/4, n), (n/4, 0, 3n/4, n)
+   * - 11, 12
+     - nRx2N left, right (AMP)
+     - (0, 0, 3n/4, n), (3n/4, 0, n/4, n)
+
+The small build uses positions 0 to 4 only, and the large build all 13, for
+CUs of 64, 32 and 16. CUs of 8 have their 2Nx2N PU only. A quarter's list is
+its 32x32 CU, then its four 16x16 CUs in z-order, then its sixteen 8x8 CUs in
+z-order. The z-order position k of a CU of side m in a square of side 2m or 4m
+has x = m (k0 + 2 k2) and y = m (k1 + 2 k3), where k0 to k3 are the bits of k.
+The D unit's list is the 64x64 CU, which in the decimated unit uses the same
+rectangles as the 32x32 CU of a quarter.
+
+.. list-table:: PU index ranges per lane
+   :header-rows: 1
+
+   * - Unit
+     - Large
+     - Small
+   * - D (64x64 CU)
+     - 0 to 12
+     - 0 to 4
+   * - Qk 32x32 CU
+     - 13 + 81k to 25 + 81k
+     - 5 + 41k to 9 + 41k
+   * - Qk 16x16 CU c
+     - 26 + 81k + 13c to 38 + 81k + 13c
+     - 10 + 41k + 5c to 14 + 41k + 5c
+   * - Qk 8x8 CU c
+     - 78 + 81k + c
+     - 30 + 41k + c
+
+The lane-l entry of PU p is beat 3 + l x PusPerLane + p. In the large build
+the bi-prediction entries follow at beat 677: entry 0 is D's 2Nx2N (PU 0), and
+for quarter k entries 1 + 21k (its 32x32), 2 + 21k to 5 + 21k (its 16x16 CUs)
+and 6 + 21k to 21 + 21k (its 8x8 CUs). A bi-prediction entry's PU index is the
+lane PU index of its 2Nx2N PU.
+
+The motion-field entry of block (4cx + bx, 4cy + by) takes, per lane, the
+final MV of the 16x16 2Nx2N PU covering it. Its valid bit is set when the lane
+is enabled and the CTU is not marked, and the MV is zero otherwise.
+
+Where requests meet
+-------------------
+
+* An INT_STATUS clear and a new event on the same bit: the bit stays set.
+* A PUSH and the start of a job in one cycle: the queue count at the start of
+  the cycle decides whether the queue is full.
+* A LAMBDA or STEP write and a PUSH: once the PUSH completes the queue is not
+  empty, and later table writes are refused until the engine is idle with an
+  empty queue.
+* An ABORT write and the end of the job it names in one cycle: the job
+  completes and the abort stops nothing.
+* A job's field-in and field-out buffers must not overlap. If they do, the
+  temporal predictors read are undefined, and this is not checked.
+* Read responses and the stream sink never block each other: reads land in
+  reserved space, and a stalled sink only stops the pipeline behind it.

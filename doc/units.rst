@@ -1,0 +1,298 @@
+Tealby-ME unit interfaces
+=========================
+
+This note fixes the signals between units so that each unit can be written and
+tested on its own. Port names follow the house rules: ``_i`` and ``_o``
+suffixes, ``clk_i`` and the active-low asynchronous ``rst_ni`` on every
+sequential unit, and ``Cfg`` (``tme_cfg_t``) as the first parameter. Types are
+in ``tme_pkg``. What the block does at its own ports is in the interface
+specification, which takes precedence over this note.
+
+Pipeline and tokens
+-------------------
+
+A CTU passes through fetch (tme_rd, tme_win), search (tme_hv, tme_sad,
+tme_seq, tme_mvp, one instance of each per lane) and output (tme_out). Refinement
+and bi-prediction will sit between search and output. tme_top connects the
+stages with small FIFOs of tokens (``tme_fifo``):
+
+* fetch to search: ``fetch_info_t``, pushed by tme_win when the source, QP,
+  motion-field entries and every strip of the CTU's search window have landed.
+  In the large build both lanes' tme_seq take the same token, and it is popped
+  when both have taken it.
+* search to output: ``ctu_token_t`` plus one ``search_info_t`` per lane, pushed
+  when every enabled lane has finished the CTU.
+* marks: tme_win issues one ``mark_t`` per CTU in raster order, as a valid
+  pulse with no back-pressure, once every strip of the CTU's refinement window
+  has landed. tme_mvp of each lane and tme_out capture it.
+
+Every unit also sees the running job: ``job_i`` (``job_t``, stable while the job
+runs), ``job_start_i`` (one-cycle pulse when a job starts) and ``abort_i``
+(one-cycle pulse that starts an abort drain).
+
+tme_regs
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - apb_req_i, apb_rsp_o
+     - in, out
+     - APB4 slave, type parameters apb_req_t and apb_rsp_t
+   * - irq_o
+     - out
+     - Level interrupt
+   * - job_o, job_start_o, abort_o
+     - out
+     - Running job, start pulse, abort pulse
+   * - busy_o
+     - out
+     - A job runs or drains
+   * - program_o
+     - out
+     - ``program_t`` copied at job start, stable while the job runs
+   * - lambda_qp_i[l], lambda_o[l]
+     - in, out
+     - One lookup port per lane, lambda of QP one cycle after the QP
+   * - job_end_i
+     - in
+     - Pulse: last record accepted and last write response received
+   * - abort_done_i
+     - in
+     - Pulse: the abort drain is complete
+   * - marked_i, wr_err_i
+     - in
+     - Pulses: a marked record was accepted, a write response was an error
+
+tme_rd
+------
+
+Generic AXI4 read engine with four request streams, index 0 source and QP, 1
+and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - req_valid_i[4], req_ready_o[4], req_i[4]
+     - in, out, in
+     - ``rd_req_t``: byte address, beats at full bus width (1 to 16), tag
+   * - beat_valid_o[4], beat_o
+     - out
+     - ``rd_beat_t`` of the beat returned this cycle, at most one stream valid.
+       Beat numbers run on across a 4 KB split. No back-pressure: the requester
+       reserves landing space before it raises req_valid
+   * - ar_o, ar_valid_o, ar_ready_i
+     - out, out, in
+     - AXI4 AR channel (``axi_ax_t``)
+   * - r_id_i, r_data_i, r_resp_i, r_last_i, r_valid_i, r_ready_o
+     - in, out
+     - AXI4 R channel, r_data_i is Cfg.AxiDataBits wide
+   * - drop_i
+     - in
+     - Abort: issue nothing more, and drop the data of outstanding bursts
+   * - idle_o
+     - out
+     - No burst outstanding and nothing waiting
+
+tme_win
+-------
+
+Owns the fetch of CTU n+1, the full-precision rings (one per lane), the source
+CTU buffers and the landed and error bits. It forms every read request, keeps
+the QP byte and the five temporal entries of each CTU, forwards every source
+and strip beat to the tme_hv of the lane, and issues the fetch tokens and marks.
+Ring slots are released by ``search_done_i`` (H and V strips of the oldest
+searched CTU are no longer needed) and by ``window_done_i`` (the full-precision
+window of the oldest CTU is no longer needed; in this revision tme_top drives
+it when the CTU's record has been sent). The full-precision read ports for
+refinement are added with tme_fme.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - rd_req_valid_o[4], rd_req_ready_i[4], rd_req_o[4], rd_beat_valid_i[4], rd_beat_i
+     - out, in
+     - To and from tme_rd
+   * - fetch_valid_o, fetch_ready_i, fetch_o
+     - out, in
+     - ``fetch_info_t`` token to the search stage
+   * - mark_valid_o, mark_o
+     - out
+     - ``mark_t`` per CTU in raster order
+   * - hv_beat_valid_o[lane], hv_beat_o
+     - out
+     - Source and strip beats for tme_hv (type defined by tme_win and tme_hv
+       in tme_pkg)
+   * - search_done_i, window_done_i
+     - in
+     - Release pulses, one per CTU in order
+   * - idle_o
+     - out
+     - No fetch in progress
+
+tme_hv
+------
+
+One per lane. Truncates and stores the source CTU (double buffer) and the H
+ring, transposes strips into the V ring, and runs the 32x32 reference pixel
+array from ``arr_cmd_t`` commands. In the small build an evaluated candidate
+keeps the command port busy for four cycles, one per 16x16 quadrant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - beat_valid_i, beat_i
+     - in
+     - Beats forwarded by tme_win
+   * - cmd_valid_i, cmd_ready_o, cmd_i
+     - in, out, in
+     - ``arr_cmd_t`` from tme_seq. Reload, shift by one or two down, left or
+       right, transpose the strip that arrived for the CTU, release a CTU's
+       source buffer
+   * - sad_valid_o, sad_pass_o, sad_tag_o, sad_ref_o, sad_src_o
+     - out
+     - To tme_sad, one Cfg.SadDim square of 5-bit samples per cycle;
+       sad_pass_o is the quadrant in z-order (always 0 in the large build)
+
+tme_sad
+-------
+
+One per lane, a fixed-latency pipeline with no stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - sad_valid_i, sad_pass_i, sad_tag_i, sad_ref_i, sad_src_i
+     - in
+     - From tme_hv
+   * - pu_valid_o, pu_tag_o, pu_sad_o
+     - out
+     - Once per candidate: the raw 5-bit SAD of every PU of the unit in the
+       unit's PU order (Cfg.PusPerQuarter entries of RawSadBits). For D only
+       the first Cfg.PusPerD entries are meaningful
+
+tme_seq
+-------
+
+One per lane. Runs the program over the units, issues array commands, counts
+cycles against the budget, and drains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - program_i
+     - in
+     - From tme_regs
+   * - fetch_valid_i, fetch_ready_o, fetch_i
+     - in, out, in
+     - Token of the next CTU to search
+   * - start_valid_o, start_i, start_ready_i
+     - out, in, in
+     - Asks tme_mvp for the CTU's predictors (``unit_start_t`` per unit);
+       start_ready_i rises when they are fixed, after the line-buffer wait
+   * - prior_i
+     - in
+     - ``imv_t`` per unit, the current best of the unit's 2Nx2N PU
+   * - cmd_valid_o, cmd_ready_i, cmd_o
+     - out, in, out
+     - To tme_hv
+   * - done_valid_o, done_ready_i, done_o
+     - out, in, out
+     - The searched CTU with its ``search_info_t`` (cycles and budget stop;
+       tme_mvp fills QP, lambda and MVPs), after the last candidate has left
+       the SAD pipeline and been tracked
+
+tme_mvp
+-------
+
+One per lane. Line buffer of the lane, left results, MVP and predictors,
+lambda, the trackers of all PUs of the lane and the double-buffered results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - start_valid_i, start_o, start_ready_o, fetch_i
+     - in, out, out, in
+     - Predictor request from tme_seq, with the CTU's ``fetch_info_t``
+   * - prior_o
+     - out
+     - Current best integer MV of each unit's 2Nx2N PU
+   * - pu_valid_i, pu_tag_i, pu_sad_i
+     - in
+     - From tme_sad
+   * - lambda_qp_o, lambda_i
+     - out, in
+     - Lookup in tme_regs
+   * - mark_valid_i, mark_i
+     - in
+     - Settled marks, for the left predictor
+   * - line_valid_i, line_i
+     - in
+     - ``line_update_t`` from tme_out, lane entries of the bottom block row
+   * - line_done_i
+     - in
+     - Pulse: all line-buffer writes of one CTU are done (for the wait rule)
+   * - info_o
+     - out
+     - ``search_info_t`` fields of the CTU last searched (QP, lambda, MVPs)
+   * - res_addr_i, res_o
+     - in, out
+     - Result read port of the output buffer, PU index in, ``pu_result_t``
+       one cycle later
+   * - res_release_i
+     - in
+     - Pulse: tme_out has read the oldest buffer
+
+tme_out
+-------
+
+Packs records, writes the motion field, and reports job end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - tok_valid_i, tok_ready_o, tok_i, info_i[lane]
+     - in, out, in
+     - Searched CTU and its per-lane ``search_info_t``
+   * - mark_valid_i, mark_i
+     - in
+     - Settled marks; a record waits for its CTU's mark
+   * - res_addr_o[lane], res_i[lane], res_release_o[lane]
+     - out, in, out
+     - Result read ports of each lane's tme_mvp
+   * - rec_req_o, rec_rsp_i
+     - out, in
+     - AXI4-Stream
+   * - aw_o, aw_valid_o, aw_ready_i, w_data_o, w_strb_o, w_last_o, w_valid_o, w_ready_i, b_resp_i, b_valid_i, b_ready_o
+     - out, in
+     - AXI4 write channels
+   * - line_valid_o, line_o, line_done_o
+     - out
+     - Line-buffer updates to every lane's tme_mvp
+   * - record_done_o, job_end_o, marked_o, wr_err_o, idle_o
+     - out
+     - Pulses and level to tme_regs and tme_top
