@@ -262,6 +262,10 @@ package tme_pkg;
     cand_tag_t  tag;
   } arr_cmd_t;
 
+  // Read engine streams, indexed by ARID
+  localparam int unsigned RdStreams = 4;
+  localparam int unsigned RdMaxBeats = 16;
+
   // Read engine request and returned beat
   typedef struct packed {
     logic [AxiAddrBits-1:0] addr;

@@ -1,0 +1,367 @@
+// AXI4 read engine of the fetch stage. Requests of the four streams wait in
+// small FIFOs, and a round-robin arbiter moves one per cycle into the AR
+// register while credits remain. A request that crosses a 4 KB boundary leaves
+// as two bursts back to back. Every burst on the bus is kept in an in-order
+// FIFO per ID, whose head tags the returning beats, so the IDs can interleave
+// freely on R.
+module tme_rd
+  import tme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic     [      RdStreams-1:0] req_valid_i,
+    output logic     [      RdStreams-1:0] req_ready_o,
+    input  rd_req_t  [      RdStreams-1:0] req_i,
+    output logic     [      RdStreams-1:0] beat_valid_o,
+    output rd_beat_t                       beat_o,
+    output axi_ax_t                        ar_o,
+    output logic                           ar_valid_o,
+    input  logic                           ar_ready_i,
+    input  logic     [      AxiIdBits-1:0] r_id_i,
+    input  logic     [Cfg.AxiDataBits-1:0] r_data_i,
+    input  logic     [                1:0] r_resp_i,
+    input  logic                           r_last_i,
+    input  logic                           r_valid_i,
+    output logic                           r_ready_o,
+    input  logic                           drop_i,
+    output logic                           idle_o
+);
+
+  localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
+  localparam int unsigned SizeLog = $clog2(BusBytes);
+  localparam int unsigned PageBits = 12;
+  localparam int unsigned PageBeatBits = PageBits - SizeLog;
+  localparam int unsigned PageBeats = 1 << PageBeatBits;
+  localparam int unsigned BeatBits = $clog2(RdMaxBeats);
+  localparam int unsigned StreamBits = $clog2(RdStreams);
+  localparam int unsigned Limit = Cfg.RdOutstanding;
+  localparam int unsigned CreditBits = $clog2(Limit + 1);
+  localparam int unsigned FrontDepth = 2;
+  localparam int unsigned FrontCountBits = $clog2(FrontDepth + 1);
+  localparam int unsigned TrackCountBits = $clog2(Limit + 1);
+  localparam logic [3:0] ArCache = 4'b0011;
+
+  // Request with its page split worked out on entry
+  typedef struct packed {
+    rd_req_t             req;
+    logic                split;
+    logic [BeatBits-1:0] head_beats;
+  } front_t;
+
+  // What the beats of one burst need
+  typedef struct packed {
+    logic [15:0]         tag;
+    logic [BeatBits-1:0] first_beat;
+    logic [BeatBits-1:0] last_count;
+    logic                closes;
+  } burst_t;
+
+  logic live_q;
+  logic dropping_q;
+  logic stop;
+
+  logic [RdStreams-1:0] front_valid;
+  logic [RdStreams-1:0] front_ready;
+  logic [RdStreams-1:0] front_pop;
+  front_t [RdStreams-1:0] front_in;
+  front_t [RdStreams-1:0] front;
+  logic [RdStreams-1:0][FrontCountBits-1:0] front_count;
+
+  logic [StreamBits-1:0] rr_q;
+  logic [StreamBits-1:0] pick;
+  logic pick_valid;
+  front_t picked;
+  logic [BeatBits-1:0] tail_last;
+  logic room_one;
+  logic room_two;
+  logic ar_load;
+  logic grant;
+  logic issue_tail;
+  logic drop_tail;
+
+  axi_ax_t ar_q;
+  logic ar_valid_q;
+  burst_t ar_burst_q;
+  axi_ax_t tail_ar_q;
+  logic tail_valid_q;
+  burst_t tail_burst_q;
+  logic [CreditBits-1:0] reserved_q;
+
+  logic [RdStreams-1:0] track_push;
+  logic [RdStreams-1:0] track_pop;
+  logic [RdStreams-1:0] track_valid;
+  logic [RdStreams-1:0] track_ready;
+  burst_t [RdStreams-1:0] track_head;
+  logic [RdStreams-1:0][TrackCountBits-1:0] track_count;
+  logic [RdStreams-1:0][BeatBits-1:0] beat_count_q;
+
+  logic r_fire;
+  logic [StreamBits-1:0] r_stream;
+  burst_t r_burst;
+  logic [BeatBits-1:0] r_count;
+  logic burst_done;
+
+  logic [RdStreams-1:0] beat_valid_q;
+  rd_beat_t beat_q;
+
+  // Out of reset one edge after rst_ni rises
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Drop lasts until everything issued before it has come back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= 1'b0;
+    end else if (drop_i) begin
+      dropping_q <= 1'b1;
+    end else if (idle_o) begin
+      dropping_q <= 1'b0;
+    end
+  end
+
+  assign stop = drop_i || dropping_q;
+
+  // Request FIFOs
+  for (genvar s = 0; s < RdStreams; s++) begin : gen_front
+    logic [PageBeatBits:0] to_page_end;
+
+    assign to_page_end = (PageBeatBits + 1)'(PageBeats) -
+        (PageBeatBits + 1)'(req_i[s].addr[PageBits-1:SizeLog]);
+    assign front_in[s].req = req_i[s];
+    assign front_in[s].split = (PageBeatBits + 1)'(req_i[s].beats) > to_page_end;
+    assign front_in[s].head_beats = to_page_end[BeatBits-1:0];
+
+    assign req_ready_o[s] = front_ready[s] && live_q;
+    assign front_pop[s] = stop || (grant && pick == StreamBits'(s));
+
+    tme_fifo #(
+        .T    (front_t),
+        .Depth(FrontDepth)
+    ) u_front (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (req_valid_i[s] && live_q),
+        .in_ready_o (front_ready[s]),
+        .in_data_i  (front_in[s]),
+        .out_valid_o(front_valid[s]),
+        .out_ready_i(front_pop[s]),
+        .out_data_o (front[s]),
+        .count_o    (front_count[s])
+    );
+  end
+
+  // Round robin from the stream after the last grant
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int k = RdStreams; k >= 1; k--) begin
+      if (front_valid[StreamBits'(rr_q+StreamBits'(k))]) begin
+        pick_valid = 1'b1;
+        pick = StreamBits'(rr_q + StreamBits'(k));
+      end
+    end
+  end
+
+  assign picked = front[pick];
+  assign tail_last = BeatBits'(picked.req.beats - 5'(picked.head_beats) - 5'd1);
+
+  // Credits are taken at grant, both halves of a split at once. The winner
+  // waits for room instead of passing its turn, so a split request is never
+  // starved by single bursts.
+  assign room_one = reserved_q < CreditBits'(Limit);
+  assign room_two = reserved_q < CreditBits'(Limit - 1);
+  assign ar_load = !ar_valid_q || ar_ready_i;
+  assign issue_tail = tail_valid_q && ar_load && !stop;
+  assign drop_tail = tail_valid_q && stop;
+  assign grant = pick_valid && !tail_valid_q && ar_load && !stop &&
+      (picked.split ? room_two : room_one);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (grant) begin
+      rr_q <= pick;
+    end
+  end
+
+  // AR register and the pending second half
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q   <= 1'b0;
+      ar_q         <= '0;
+      ar_burst_q   <= '0;
+      tail_valid_q <= 1'b0;
+      tail_ar_q    <= '0;
+      tail_burst_q <= '0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_q <= issue_tail || grant;
+      end
+
+      if (issue_tail) begin
+        ar_q         <= tail_ar_q;
+        ar_burst_q   <= tail_burst_q;
+        tail_valid_q <= 1'b0;
+      end else if (drop_tail) begin
+        tail_valid_q <= 1'b0;
+      end else if (grant) begin
+        ar_q.id <= AxiIdBits'(pick);
+        ar_q.addr <= picked.req.addr;
+        ar_q.size <= 3'(SizeLog);
+        ar_q.burst <= AxiBurstIncr;
+        ar_q.cache <= ArCache;
+        ar_q.prot <= 3'b000;
+        ar_burst_q.tag <= picked.req.tag;
+        ar_burst_q.first_beat <= '0;
+
+        if (picked.split) begin
+          ar_q.len <= 8'(picked.head_beats - 1'b1);
+          ar_burst_q.last_count <= picked.head_beats - 1'b1;
+          ar_burst_q.closes <= 1'b0;
+
+          tail_valid_q <= 1'b1;
+          tail_ar_q.id <= AxiIdBits'(pick);
+          tail_ar_q.addr <= {picked.req.addr[AxiAddrBits-1:PageBits] + 1'b1, PageBits'(0)};
+          tail_ar_q.len <= 8'(tail_last);
+          tail_ar_q.size <= 3'(SizeLog);
+          tail_ar_q.burst <= AxiBurstIncr;
+          tail_ar_q.cache <= ArCache;
+          tail_ar_q.prot <= 3'b000;
+          tail_burst_q.tag <= picked.req.tag;
+          tail_burst_q.first_beat <= picked.head_beats;
+          tail_burst_q.last_count <= tail_last;
+          tail_burst_q.closes <= 1'b1;
+        end else begin
+          ar_q.len <= 8'(picked.req.beats - 1'b1);
+          ar_burst_q.last_count <= BeatBits'(picked.req.beats - 1'b1);
+          ar_burst_q.closes <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ar_o = ar_q;
+  assign ar_valid_o = ar_valid_q;
+
+  // Credits
+  assign burst_done = r_fire && r_last_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q
+          + (grant ? (picked.split ? CreditBits'(2) : CreditBits'(1)) : '0)
+          - (burst_done ? CreditBits'(1) : '0)
+          - (drop_tail ? CreditBits'(1) : '0);
+    end
+  end
+
+  // Outstanding bursts, one in-order FIFO per ID
+  for (genvar s = 0; s < RdStreams; s++) begin : gen_track
+    assign track_push[s] = ar_valid_q && ar_ready_i && ar_q.id == AxiIdBits'(s);
+    assign track_pop[s]  = burst_done && r_stream == StreamBits'(s);
+
+    tme_fifo #(
+        .T    (burst_t),
+        .Depth(Limit)
+    ) u_track (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (track_push[s]),
+        .in_ready_o (track_ready[s]),
+        .in_data_i  (ar_burst_q),
+        .out_valid_o(track_valid[s]),
+        .out_ready_i(track_pop[s]),
+        .out_data_o (track_head[s]),
+        .count_o    (track_count[s])
+    );
+  end
+
+  // Returned beats
+  assign r_ready_o = live_q;
+  assign r_fire = r_valid_i && r_ready_o;
+  assign r_stream = r_id_i[StreamBits-1:0];
+  assign r_burst = track_head[r_stream];
+  assign r_count = beat_count_q[r_stream];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count_q <= '0;
+    end else if (r_fire) begin
+      beat_count_q[r_stream] <= r_last_i ? '0 : r_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= '0;
+    end else begin
+      beat_valid_q <= '0;
+      if (r_fire && !stop) begin
+        beat_valid_q[r_stream] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      beat_q.tag  <= r_burst.tag;
+      beat_q.beat <= 5'(r_burst.first_beat + r_count);
+      beat_q.last <= r_last_i && r_burst.closes;
+      beat_q.err  <= r_resp_i inside {AxiRespSlverr, AxiRespDecerr};
+      beat_q.data <= AxiMaxDataBits'(r_data_i);
+    end
+  end
+
+  assign beat_valid_o = beat_valid_q;
+  assign beat_o = beat_q;
+
+  assign idle_o = reserved_q == '0 && !(|front_valid) && !(|beat_valid_q);
+
+`ifndef SYNTHESIS
+  // Assertions
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic [TrackCountBits+StreamBits-1:0] tracked;
+
+  always_comb begin
+    tracked = '0;
+    for (int s = 0; s < RdStreams; s++) begin
+      tracked += (TrackCountBits + StreamBits)'(track_count[s]);
+    end
+  end
+
+  for (genvar s = 0; s < RdStreams; s++) begin : gen_assert
+    assert property (front_count[s] <= FrontCountBits'(FrontDepth));
+    assert property (track_push[s] |-> track_ready[s]);
+    assert property (req_valid_i[s] |-> req_i[s].beats inside {[1 : RdMaxBeats]});
+    assert property (req_valid_i[s] |-> req_i[s].addr[SizeLog-1:0] == '0);
+    assert property (disable iff (!rst_ni || drop_i)
+                     req_valid_i[s] && !req_ready_o[s] |=> req_valid_i[s] && $stable(
+        req_i[s]
+    ));
+  end
+
+  assert property (ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
+  assert property (ar_valid_o |->
+                   32'(ar_o.addr[PageBits-1:0]) + (32'(ar_o.len) + 1) * BusBytes <= 1 << PageBits);
+  assert property (ar_valid_o |-> 32'(ar_o.len) < RdMaxBeats && ar_o.addr[SizeLog-1:0] == '0);
+  assert property (reserved_q <= CreditBits'(Limit));
+  assert property (tracked <= (TrackCountBits + StreamBits)'(reserved_q));
+  assert property (r_valid_i |-> 32'(r_id_i) < RdStreams && track_valid[r_stream]);
+  assert property (r_fire |-> r_last_i == (r_count == r_burst.last_count));
+  assert property ($onehot0(beat_valid_o));
+  assert property (tail_valid_q |-> ar_valid_q);
+`endif
+
+endmodule
