@@ -363,6 +363,28 @@ package tme_pkg;
     qmv_t [NumUnits-1:0]   mvp;
   } search_info_t;
 
+  // tme_win / tme_hv: source and strip beats forwarded to a lane
+  typedef enum logic {
+    HvSource = 1'b0,
+    HvStrip  = 1'b1
+  } hv_kind_e;
+
+  // slot is the H ring slot of a strip, or the source buffer in bit 0. row is
+  // the source row in the CTU, or the strip row counted from picture row
+  // 64 ctu_y - RangeY - 3. last marks the last fetched row.
+  typedef struct packed {
+    hv_kind_e                  kind;
+    logic [2:0]                slot;
+    logic [5:0]                strip;
+    logic [5:0]                ctu_x;
+    logic [5:0]                ctu_y;
+    logic [7:0]                row;
+    logic [1:0]                beat;
+    logic                      row_end;
+    logic                      last;
+    logic [AxiMaxDataBits-1:0] data;
+  } hv_beat_t;
+
   // APB4
   typedef struct packed {
     logic [ApbAddrBits-1:0] paddr;
