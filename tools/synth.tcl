@@ -1,0 +1,41 @@
+# Synthesis at the ASAP7 slow corner: TOP FILE_LIST SDC OUT_DIR [PARAM=VALUE..]
+lassign $argv top file_list sdc out_dir
+set params [lrange $argv 4 end]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Standard cells first, since the first library sets the time unit; then the macros
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} \
+  [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]]
+read_liberty [lsort [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib]]
+
+# Sources of the file list, without its comments
+set sources {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] \n] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match //* $line]} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set read_args [list -top $top]
+foreach param $params {
+  lappend read_args -parameter $param
+}
+read_rtl {*}$read_args {*}$sources
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+read_sdc $sdc
+synthesize
+
+write_netlist $out_dir/netlist.v
+report_results > $out_dir/results.txt
+report_worst_slack -max > $out_dir/worst_slack.txt
+report_tns -max > $out_dir/tns.txt
+report_cell_usage > $out_dir/cells.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 5 > $out_dir/paths.txt
+report_results
+report_worst_slack -max

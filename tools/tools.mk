@@ -1,0 +1,11 @@
+# Commands of the team tools, included by the Makefile
+TEAM_TOOLS := poppy gatesyn
+
+# Macro models are trusted declarations for elaboration and stay black boxes
+MACRO_MODELS := $(shell grep -v '^//' rtl/macros_sim.f)
+MACRO_NAMES := $(basename $(notdir $(filter %/fakeram7_% %/fakeregfile_%,$(MACRO_MODELS))))
+
+ELAB = gatesyn lint --rules chip --no-latches \
+  $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES))
+SIM_TEST := tools/sim.sh
+SYNTH = gatesyn tools/synth.tcl
