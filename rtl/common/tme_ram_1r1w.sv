@@ -21,7 +21,8 @@ module tme_ram_1r1w #(
   localparam int unsigned FlopLimit = 4096;
   localparam int unsigned NumShapes = 3;
 
-  // Macro shapes
+  // Macro shapes. These functions run only at elaboration, so they stay out of line coverage.
+  // verilator coverage_off
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
       0: return 128;
@@ -63,6 +64,7 @@ module tme_ram_1r1w #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int unsigned Shape = best_shape();
   localparam int unsigned MacroDepth = shape_depth(Shape);

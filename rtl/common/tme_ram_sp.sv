@@ -20,7 +20,8 @@ module tme_ram_sp #(
   localparam int unsigned FlopLimit = 4096;
   localparam int unsigned NumShapes = 9;
 
-  // Macro shapes
+  // Macro shapes. These functions run only at elaboration, so they stay out of line coverage.
+  // verilator coverage_off
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
       0, 1, 2: return 256;
@@ -76,6 +77,7 @@ module tme_ram_sp #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   localparam int unsigned Shape = best_shape();
   localparam int unsigned MacroDepth = shape_depth(Shape);
