@@ -1,0 +1,76 @@
+# Lint, elaboration, tests, coverage and synthesis of the small and large builds
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+BUILDS := small large
+OUT := build
+export JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+# A build is checked through its top wrapper once its list holds the top level, and module by
+# module before that. The RAM wrappers are also checked at sizes that tile macros.
+sources = $(shell grep -v '^//' rtl/tme_$(1).f)
+modules = $(filter-out tme_pkg tme_top_%,$(basename $(notdir $(filter %.sv,$(call sources,$(1))))))
+tops = $(if $(filter rtl/tme_top.sv,$(call sources,$(1))),tme_top_$(1),$(call modules,$(1)))
+RAM_CHECKS := tme_ram_sp:Depth=2048:Width=100 tme_ram_sp:Depth=300:Width=40 \
+  tme_ram_1r1w:Depth=100:Width=300 tme_ram_1r1w:Depth=512:Width=64
+
+# Verilator waivers are lint_off lines; slang waivers are '// slang: -Wno-NAME reason' lines
+WAIVERS := rtl/lint_waivers.vlt
+SLANG_WAIVERS := $(shell sed -n 's|^// slang: *\(-W[^ ]*\).*|\1|p' $(WAIVERS))
+OPEN_TOOLS := verilator verilator_coverage slang gcc timeout xargs
+
+# Splits TOP:NAME=VALUE:.. into $top and parameter flags for each tool
+define split_item
+IFS=: read -ra parts <<< "$$item"; top=$${parts[0]}; g=(); gs=(); \
+for p in "$${parts[@]:1}"; do g+=("-G$$p"); gs+=(-G "$$p"); done
+endef
+
+.PHONY: lint elab test coverage synth check-tools format clean
+
+lint: $(addprefix lint-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
+synth: $(addprefix synth-,$(BUILDS))
+
+lint-%:
+	@for item in $(call tops,$*) $(RAM_CHECKS); do \
+	  $(split_item); \
+	  echo "lint $* $$item"; \
+	  verilator --lint-only -Wall --quiet-stats -f rtl/macros_sim.f -f rtl/tme_$*.f $(WAIVERS) \
+	    --top-module $$top "$${g[@]}"; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -f rtl/macros_sim.f -f rtl/tme_$*.f \
+	    --top $$top "$${gs[@]}"; \
+	done
+
+elab-%:
+	@for item in $(call tops,$*) $(RAM_CHECKS); do \
+	  $(split_item); \
+	  echo "elab $* $$item"; \
+	  $(ELAB) --top $$top "$${g[@]}" -f rtl/tme_$*.f; \
+	done
+
+test:
+	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests
+
+coverage:
+	rm -rf $(OUT)/coverage
+	dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage || status=$$?; \
+	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
+
+# Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top
+synth-%:
+	rm -rf $(OUT)/synth/$* && mkdir -p $(OUT)/synth/$*
+	$(SYNTH) $(or $(SYNTH_TOP),tme_top_$*) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
+	  2>&1 | tee $(OUT)/synth/$*/synth.log
+
+check-tools:
+	@for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+	@test -n "$${FLOW_HOME:-}" || echo "FLOW_HOME is not set, so synthesis cannot find the PDK" >&2
+
+format:
+	verible-verilog-format --inplace $$(git ls-files 'rtl/*.sv' 'dv/*.sv')
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Runs the tests of dv/tests.list through a simulator hook and prints the tally
+set -uo pipefail
+
+usage() {
+  echo "usage: $0 -s 'HOOK [ARGS]' -o OUT_DIR [-n TEST].." >&2
+  exit 2
+}
+
+hook='' out='' names=()
+while getopts s:o:n: opt; do
+  case $opt in
+    s) hook=$OPTARG ;;
+    o) out=$OPTARG ;;
+    n) names+=("$OPTARG") ;;
+    *) usage ;;
+  esac
+done
+[[ -n $hook && -n $out ]] || usage
+list=${TEST_LIST:-dv/tests.list}
+known=${KNOWN_ISSUES:-dv/known_issues.txt}
+export hook out limit=${TEST_TIMEOUT:-1800}
+
+# Selected lines, without comments and blank lines
+mkdir -p "$out"
+grep -v -E '^[[:space:]]*(#|$)' "$list" > "$out/selected" || true
+if ((${#names[@]})); then
+  grep -E "^[[:space:]]*($(IFS='|'; echo "${names[*]}"))[[:space:]]" "$out/selected" > "$out/named" || true
+  mv "$out/named" "$out/selected"
+fi
+duplicates=$(awk '{print $1}' "$out/selected" | sort | uniq -d)
+if [[ -n $duplicates ]]; then
+  echo "duplicate test names: $duplicates" >&2
+  exit 2
+fi
+
+# One folder per test, holding its log and exit code
+run_one() {
+  local name build top lists seed state plusargs
+  read -r name build top lists seed state plusargs <<< "$1"
+  local dir=$out/$name
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if [[ ! $build =~ ^(small|large)$ || ! $seed =~ ^[0-9]+$ || -z $state ]]; then
+    echo "malformed line: $1" > "$dir/log"
+    echo 2 > "$dir/rc"
+    return
+  fi
+  # shellcheck disable=SC2086
+  timeout "$limit" $hook "$dir" "$name" "$build" "$top" "$lists" "$seed" "$state" $plusargs \
+    > "$dir/log" 2>&1 < /dev/null
+  echo $? > "$dir/rc"
+}
+export -f run_one
+xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out/selected"
+
+# Tally; a listed known issue may fail without failing the run
+passed=0 failed=0 known_failed=0
+while read -r name _; do
+  rc=$(cat "$out/$name/rc" 2>/dev/null || echo none)
+  reason="exit $rc"
+  [[ $rc == 124 ]] && reason="timed out after $limit s"
+  if [[ $rc == 0 ]]; then
+    echo "PASS  $name"
+    passed=$((passed + 1))
+  elif [[ -f $known ]] && grep -q -E "^$name([[:space:]]|$)" "$known"; then
+    echo "KNOWN $name ($reason, $out/$name/log)"
+    known_failed=$((known_failed + 1))
+  else
+    echo "FAIL  $name ($reason, $out/$name/log)"
+    failed=$((failed + 1))
+  fi
+done < "$out/selected"
+((known_failed)) && echo "$known_failed known issues failed as listed"
+echo "$passed passed, $failed failed"
+((failed == 0))
