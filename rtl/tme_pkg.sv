@@ -385,6 +385,24 @@ package tme_pkg;
     logic [AxiMaxDataBits-1:0] data;
   } hv_beat_t;
 
+  // tme_seq: one unit pass and one candidate inside the sequencer
+  typedef struct packed {
+    unit_e      unit;
+    logic [2:0] step;
+    logic       drain;
+    logic       fine;
+    imv_t       start;
+    logic [7:0] half_w;
+    logic [7:0] half_h;
+    logic [7:0] corner;
+  } seq_pass_t;
+
+  typedef struct packed {
+    cand_tag_t  tag;
+    logic       first;
+    logic [8:0] cost;
+  } seq_cand_t;
+
   // APB4
   typedef struct packed {
     logic [ApbAddrBits-1:0] paddr;

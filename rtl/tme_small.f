@@ -7,4 +7,7 @@ rtl/common/tme_skid.sv
 rtl/tme_rd.sv
 rtl/tme_sad_pus.sv
 rtl/tme_sad.sv
+rtl/tme_out_rec.sv
+rtl/tme_out_field.sv
+rtl/tme_out.sv
 rtl/tme_top_small.sv
