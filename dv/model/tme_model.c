@@ -297,11 +297,24 @@ void tme_plane_load(tme_plane_t *plane, uint32_t base, uint32_t stride, int widt
       memcpy(plane->full + below, plane->full + bottom, sizeof(uint16_t) * (size_t)pitch);
     }
   }
+
+  /* Four phases of the 2:1 decimation for the D unit */
+  int rows = height + 2 * TME_PAD;
+  for (int phase = 0; phase < 4; phase++) {
+    int px = phase & 1;
+    int py = phase >> 1;
+    plane->decimated[phase] = malloc((size_t)(pitch / 2) * (size_t)(rows / 2));
+    for (int y = 0; y < rows / 2; y++)
+      for (int x = 0; x < pitch / 2; x++)
+        plane->decimated[phase][(size_t)y * (size_t)(pitch / 2) + (size_t)x] =
+            plane->trunc[(size_t)(2 * y + py) * (size_t)pitch + (size_t)(2 * x + px)];
+  }
 }
 
 void tme_plane_free(tme_plane_t *plane) {
   free(plane->trunc);
   free(plane->full);
+  for (int phase = 0; phase < 4; phase++) free(plane->decimated[phase]);
   memset(plane, 0, sizeof(*plane));
 }
 

@@ -148,6 +148,7 @@ typedef struct {
   int pitch;
   uint8_t *trunc;
   uint16_t *full;
+  uint8_t *decimated[4];
 } tme_plane_t;
 
 /* Predictors of one unit, quarter samples */
@@ -168,6 +169,7 @@ typedef struct {
   int lambda;
   tme_pred_t pred[TME_UNITS];
   tme_track_t track[TME_UNITS][TME_MAX_PUS_UNIT];
+  uint8_t source[TME_UNITS][32 * 32];
   int cycles;
   int stop;
 } tme_lane_search_t;

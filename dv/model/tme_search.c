@@ -196,30 +196,57 @@ int tme_step_start(const tme_lane_search_t *lane, int step_index, int unit, int 
   return 1;
 }
 
+/* Origin of a unit in picture samples */
+static void unit_origin(const tme_lane_search_t *lane, int unit, int *x0, int *y0) {
+  *x0 = 64 * lane->cx + (unit == 0 ? 0 : 32 * ((unit - 1) & 1));
+  *y0 = 64 * lane->cy + (unit == 0 ? 0 : 32 * ((unit - 1) >> 1));
+}
+
+static void load_sources(tme_lane_search_t *lane) {
+  const tme_plane_t *src = lane->src;
+  for (int u = 0; u < TME_UNITS; u++) {
+    int step = u == 0 ? 2 : 1;
+    int x0;
+    int y0;
+    unit_origin(lane, u, &x0, &y0);
+    for (int j = 0; j < 32; j++)
+      for (int i = 0; i < 32; i++)
+        lane->source[u][32 * j + i] =
+            src->trunc[(size_t)(y0 + step * j + TME_PAD) * (size_t)src->pitch + (size_t)(x0 + step * i + TME_PAD)];
+  }
+}
+
 /* SAD of every PU of a unit for one candidate, in 8-bit units */
 void tme_unit_sads(const tme_lane_search_t *lane, int unit, int mx, int my, uint32_t *sad) {
-  const tme_plane_t *src = lane->src;
   const tme_plane_t *ref = lane->ref;
   const tme_pu_list_t *list = tme_pu_lists(lane->build->large, unit == 0);
-  int step = unit == 0 ? 2 : 1;
-  int x0 = 64 * lane->cx + (unit == 0 ? 0 : 32 * ((unit - 1) & 1));
-  int y0 = 64 * lane->cy + (unit == 0 ? 0 : 32 * ((unit - 1) >> 1));
   uint32_t sub[9][9];
+  const uint8_t *row;
+  size_t pitch;
+  int x0;
+  int y0;
+
+  unit_origin(lane, unit, &x0, &y0);
+  int x = x0 + mx + TME_PAD;
+  int y = y0 + my + TME_PAD;
+  if (unit == 0) {
+    pitch = (size_t)ref->pitch / 2;
+    row = ref->decimated[(x & 1) | ((y & 1) << 1)] + (size_t)(y >> 1) * pitch + (size_t)(x >> 1);
+  } else {
+    pitch = (size_t)ref->pitch;
+    row = ref->trunc + (size_t)y * pitch + (size_t)x;
+  }
 
   memset(sub, 0, sizeof(sub));
-  for (int j = 0; j < 32; j++) {
-    const uint8_t *s = src->trunc + (size_t)(y0 + step * j + TME_PAD) * (size_t)src->pitch +
-                       (x0 + TME_PAD);
-    const uint8_t *r = ref->trunc + (size_t)(y0 + my + step * j + TME_PAD) * (size_t)ref->pitch +
-                       (x0 + mx + TME_PAD);
-    for (int bi = 0; bi < 8; bi++) {
-      uint32_t acc = 0;
-      for (int i = 4 * bi; i < 4 * bi + 4; i++) {
-        int d = (int)s[step * i] - (int)r[step * i];
-        acc += (uint32_t)(d < 0 ? -d : d);
-      }
-      sub[j / 4 + 1][bi + 1] += acc;
+  for (int g = 0; g < 8; g++) {
+    uint16_t column[32] = {0};
+    for (int j = 4 * g; j < 4 * g + 4; j++, row += pitch) {
+      const uint8_t *s = lane->source[unit] + 32 * j;
+      for (int i = 0; i < 32; i++)
+        column[i] = (uint16_t)(column[i] + (s[i] > row[i] ? s[i] - row[i] : row[i] - s[i]));
     }
+    for (int b = 0; b < 8; b++)
+      sub[g + 1][b + 1] = (uint32_t)column[4 * b] + column[4 * b + 1] + column[4 * b + 2] + column[4 * b + 3];
   }
 
   /* Prefix sums over the 4x4 grid */
@@ -262,6 +289,7 @@ void tme_search_lane(tme_lane_search_t *lane) {
   long cycles = 0;
 
   memset(lane->track, 0, sizeof(lane->track));
+  load_sources(lane);
   lane->cycles = 0;
   lane->stop = 0;
 
