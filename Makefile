@@ -49,12 +49,14 @@ elab-%:
 	  $(ELAB) --top $$top "$${g[@]}" -f rtl/tme_$*.f; \
 	done
 
+# TESTS="NAME.." runs only those lines of the list
 test:
-	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests
+	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
 coverage:
 	rm -rf $(OUT)/coverage
-	dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage || status=$$?; \
+	dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage $(addprefix -n ,$(TESTS)) \
+	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
 
 # Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top
