@@ -33,9 +33,11 @@ static size_t records_room;
 static uint8_t *field;
 static size_t field_room;
 static int *cycles;
+static size_t cycles_room;
 static int *stops;
+static size_t stops_room;
 static uint8_t *marks;
-static size_t ctu_room;
+static size_t marks_room;
 static int marked_total;
 
 /* Per-job state of the CTU walk */
@@ -500,14 +502,12 @@ static int reserve_results(void) {
   size_t ctus = (size_t)job.ctu_cols * (size_t)job.ctu_rows;
   size_t record_bytes = ctus * (size_t)build.record_beats * 16u;
   size_t field_bytes = (size_t)job.block_cols * (size_t)job.block_rows * 16u;
-  static size_t cycles_room;
-  static size_t stops_room;
 
   if (!reserve((void **)&records, &records_room, record_bytes)) return 0;
   if (!reserve((void **)&field, &field_room, field_bytes)) return 0;
   if (!reserve((void **)&cycles, &cycles_room, ctus * 2u * sizeof(int))) return 0;
   if (!reserve((void **)&stops, &stops_room, ctus * 2u * sizeof(int))) return 0;
-  if (!reserve((void **)&marks, &ctu_room, ctus)) return 0;
+  if (!reserve((void **)&marks, &marks_room, ctus)) return 0;
   memset(records, 0, record_bytes);
   memset(field, 0, field_bytes);
   memset(cycles, 0, ctus * 2u * sizeof(int));

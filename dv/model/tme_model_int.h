@@ -176,7 +176,7 @@ typedef struct {
 
 extern const tme_pu_list_t *tme_pu_lists(int large, int unit_is_d);
 
-/* Arithmetic of the specification */
+/* Costs, clamp and trackers */
 int tme_eg_bits(int v);
 int tme_clamp_parity(int v, int lo, int hi);
 uint32_t tme_lambda_term(int lambda, int bits);

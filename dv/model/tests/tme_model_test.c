@@ -224,7 +224,7 @@ static rec_entry_t rec_entry(int record, int beat) {
 
 static int lane_beat(int large, int lane, int pu) { return 3 + lane * (large ? 337 : 169) + pu; }
 
-/* Arithmetic of the specification */
+/* Costs, clamp and rounding */
 static void test_eg_bits(void) {
   static const int value[] = {0, 1, -1, 2, -2, 3, -3, 4, -4, 7, 8, -8, 127, -128, 512, -2560};
   static const int bits[] = {1, 3, 3, 5, 5, 5, 5, 7, 7, 7, 9, 9, 15, 17, 21, 25};
@@ -315,7 +315,7 @@ static void test_lattice(void) {
   }
   CHECK(cycles == 45, "small hexagon pass cycles %d, want 45", cycles);
 
-  /* The specification's example: right end dx 10 to right end dx 12 of the next row */
+  /* Right end of a row at dx 10 to the right end of the next row at dx 12 */
   CHECK(tme_move_cycles(10, 0, 12, 2) == 1, "row change of the example");
   CHECK(tme_move_cycles(0, 0, 2, 0) == 0 && tme_move_cycles(0, 0, 1, 0) == 0 &&
             tme_move_cycles(4, 0, 4, 1) == 0 && tme_move_cycles(0, 0, 0, 4) == 1,
