@@ -58,7 +58,7 @@ module tme_out_field
   logic w_row_end;
   logic b_ready_q;
 
-  assign beats   = (EntriesPerBeat == 1) ? entries_q : 3'((entries_q + 3'd1) >> 1);
+  assign beats   = (EntriesPerBeat == 1) ? entries_q : (entries_q + 3'd1) >> 1;
   assign aw_done = aw_valid_q && aw_ready_i;
   assign b_done  = b_valid_i && b_ready_q;
 

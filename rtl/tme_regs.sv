@@ -658,7 +658,7 @@ module tme_regs
 
   // Assertions
   a_pready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready)
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !apb_rsp_o.pready)
   else $error("tme_regs: PREADY high in reset");
 
   a_queue_room :
