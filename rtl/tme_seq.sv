@@ -36,8 +36,6 @@ module tme_seq
     output search_info_t                done_o
 );
 
-  localparam int unsigned WindowStrips = Cfg.RangeX / StripCols;
-  localparam int unsigned StripBits = 7;
   localparam int unsigned PendingBits = 8;
   localparam int unsigned ValueBits = ImvBits + 1;
   localparam logic [2:0] LastStep = 3'(StepsPerProgram - 1);
@@ -84,9 +82,6 @@ module tme_seq
   seq_state_e                                    state_q;
   logic                                          aborted_q;
   ctu_token_t                                    token_q;
-  logic        [ StripBits-1:0]                  strip_q;
-  logic        [ StripBits-1:0]                  strip_last_q;
-  logic                                          strip_inside;
 
   pass_state_e                                   pass_state_q;
   logic        [           2:0]                  pass_step_q;
@@ -138,7 +133,6 @@ module tme_seq
   assign start_valid_o = state_q == SeqStart;
   assign end_valid_o   = state_q == SeqEnd;
   assign done_valid_o  = state_q == SeqDone;
-  assign strip_inside  = strip_q < job_i.ctu_cols;
   assign pending_clear = pending_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +149,7 @@ module tme_seq
       case (state_q)
         SeqIdle: if (fetch_valid_i && !aborted_q) state_q <= SeqStart;
         SeqStart: if (start_ready_i) state_q <= SeqTranspose;
-        SeqTranspose: if ((out_free || !strip_inside) && strip_q == strip_last_q) state_q <= SeqRun;
+        SeqTranspose: if (out_free) state_q <= SeqRun;
         SeqRun: if (pass_state_q == PassFinished && !walk_busy && move_idle) state_q <= SeqRelease;
         SeqRelease: if (out_free) state_q <= SeqFlush;
         SeqFlush: if (pending_clear && !cmd_valid_o) state_q <= SeqEnd;
@@ -166,17 +160,8 @@ module tme_seq
     end
   end
 
-  // New strips of the window: all of them at a row start, else the one at its right edge
   always_ff @(posedge clk_i) begin
-    if (state_q == SeqStart && start_ready_i) begin
-      token_q <= fetch_i.token;
-      strip_q <= (fetch_i.token.ctu_x == '0) ? '0 : StripBits'(fetch_i.token.ctu_x) +
-          StripBits'(WindowStrips);
-      strip_last_q <= StripBits'(fetch_i.token.ctu_x) + StripBits'(WindowStrips);
-    end else if (state_q == SeqTranspose && (out_free || !strip_inside) &&
-                 strip_q != strip_last_q) begin
-      strip_q <= strip_q + 1'b1;
-    end
+    if (state_q == SeqStart && start_ready_i) token_q <= fetch_i.token;
   end
 
   // Pass control
@@ -353,9 +338,9 @@ module tme_seq
     out_cmd.ctu_y = token_q.ctu_y;
     case (state_q)
       SeqTranspose: begin
-        out_load = strip_inside;
+        out_load = 1'b1;
         out_cmd.op = ArrTranspose;
-        out_cmd.ctu_x = strip_q[5:0];
+        out_cmd.ctu_x = token_q.ctu_x;
       end
       SeqRun: begin
         out_load = move_cmd_valid;

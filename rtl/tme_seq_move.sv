@@ -25,25 +25,40 @@ module tme_seq_move
   distance_t rest_x_q;
   distance_t rest_y_q;
   logic      move_left_q;
+  logic      move_single_q;
 
   coord_t    load_dx;
   coord_t    load_dy;
   logic      horizontal;
   distance_t distance;
   logic      shift_two;
+  logic      shift_last;
+  logic      load_single;
+  distance_t load_rest_x;
+  distance_t load_rest_y;
   logic      last;
   logic      fire;
 
-  // The remaining distance is kept as magnitudes, so the last-command test is a short compare.
+  // The remaining distance is kept in array samples as magnitudes, so the last-command test is a
+  // short compare. D moves one decimated sample (two MV units) per command, which is what the
+  // cycle accounting charges for it.
   assign load_dx = cand_i.tag.mv.x - move_tag_q.mv.x;
   assign load_dy = cand_i.tag.mv.y - move_tag_q.mv.y;
+  assign load_single = cand_i.tag.unit == UnitD;
+
+  always_comb begin
+    coord_t magnitude;
+    magnitude   = load_dx[ImvBits-1] ? -load_dx : load_dx;
+    load_rest_x = load_single ? distance_t'(magnitude >>> 1) : distance_t'(magnitude);
+    load_rest_y = load_single ? distance_t'(load_dy >>> 1) : distance_t'(load_dy);
+  end
 
   // Next shift, horizontal first
   assign horizontal = rest_x_q != '0;
   assign distance = horizontal ? rest_x_q : rest_y_q;
-  assign shift_two = distance > distance_t'(1);
-  assign last = move_first_q || (horizontal ? (!shift_two || rest_x_q == distance_t'(2)) &&
-      rest_y_q == '0 : !(rest_y_q > distance_t'(2)));
+  assign shift_two = !move_single_q && distance > distance_t'(1);
+  assign shift_last = move_single_q ? distance == distance_t'(1) : distance <= distance_t'(2);
+  assign last = move_first_q || (shift_last && (!horizontal || rest_y_q == '0));
 
   always_comb begin
     cmd_o = '0;
@@ -87,8 +102,9 @@ module tme_seq_move
       move_first_q <= cand_i.first;
       move_tag_q <= cand_i.tag;
       move_left_q <= load_dx[ImvBits-1];
-      rest_x_q <= load_dx[ImvBits-1] ? distance_t'(-load_dx) : distance_t'(load_dx);
-      rest_y_q <= distance_t'(load_dy);
+      move_single_q <= load_single;
+      rest_x_q <= load_rest_x;
+      rest_y_q <= load_rest_y;
     end else if (fire && !move_first_q) begin
       if (horizontal) begin
         rest_x_q <= rest_x_q - (shift_two ? distance_t'(2) : distance_t'(1));

@@ -11,12 +11,11 @@ module tb_seq #(
   import tb_seq_model_pkg::*;
 
   localparam int unsigned NumJobs = 6;
-  localparam int unsigned WindowStrips = Cfg.RangeX / StripCols;
   localparam int unsigned TimeoutCycles = 2_000_000;
 
   typedef struct {
     ctu_token_t token;
-    int         strips[$];
+    int         transposes[$];
     visit_t     visits[$];
     int         cycles;
     bit         stopped;
@@ -246,14 +245,8 @@ module tb_seq #(
         prior[u] <= 'x;
       end
       entry.token = fetch.token;
-      entry.strips.delete();
-      for (
-          int s = (fetch.token.ctu_x == 0) ? 0 : int'(fetch.token.ctu_x) + WindowStrips;
-          s <= int'(fetch.token.ctu_x) + WindowStrips;
-          s++
-      ) begin
-        if (s < int'(job.ctu_cols)) entry.strips.push_back(s);
-      end
+      entry.transposes.delete();
+      entry.transposes.push_back(int'(fetch.token.ctu_x));
       run_ctu(microcode, int'(job.range_x), int'(job.range_y), int'(job.budget), Cfg.SadPasses,
               pred, salt, entry.visits, entry.cycles, entry.stopped);
       expected.push_back(entry);
@@ -308,7 +301,7 @@ module tb_seq #(
   end
 
   // Command stream against the model
-  int strip_index;
+  int transpose_index;
   int visit_index;
   int move_shifts;
   int array_x;
@@ -330,14 +323,17 @@ module tb_seq #(
         case (cmd.op)
           ArrTranspose: begin
             if (visit_index != 0 || move_shifts != 0) fail("transpose inside the search");
-            if (strip_index >= exp.strips.size()) fail("extra transpose");
-            else if (int'(cmd.ctu_x) != exp.strips[strip_index] || cmd.ctu_y != exp.token.ctu_y)
+            if (transpose_index >= exp.transposes.size()) fail("extra transpose");
+            else if (int'(cmd.ctu_x) != exp.transposes[transpose_index] || cmd.ctu_y != exp.token.ctu_y)
               fail($sformatf(
-                   "transpose of strip %0d, expected %0d", cmd.ctu_x, exp.strips[strip_index]));
-            strip_index++;
+                   "transpose for column %0d, expected %0d",
+                   cmd.ctu_x,
+                   exp.transposes[transpose_index]
+                   ));
+            transpose_index++;
           end
           ArrReload, ArrShift: begin
-            if (strip_index != exp.strips.size()) fail("search before every transpose");
+            if (transpose_index != exp.transposes.size()) fail("search before every transpose");
             if (cmd.op == ArrReload) begin
               if (move_shifts != 0) fail("reload inside a move");
               array_x = int'(cmd.tag.mv.x);
@@ -345,7 +341,8 @@ module tb_seq #(
               if (!cmd.eval) fail("reload without evaluation");
             end else begin
               int distance;
-              distance = cmd.two ? 2 : 1;
+              // D moves in decimated samples, two MV units each
+              distance = (cmd.two ? 2 : 1) * (cmd.tag.unit == UnitD ? 2 : 1);
               case (cmd.dir)
                 DirDown:  array_y += distance;
                 DirLeft:  array_x -= distance;
@@ -446,13 +443,13 @@ module tb_seq #(
         visits_checked += exp.visits.size();
         if (exp.stopped) stops_seen++;
       end
-      strip_index = 0;
+      transpose_index = 0;
       visit_index = 0;
       move_shifts = 0;
       released = 1'b0;
     end
     if (aborting) begin
-      strip_index = 0;
+      transpose_index = 0;
       visit_index = 0;
       move_shifts = 0;
       released = 1'b0;
@@ -482,7 +479,7 @@ module tb_seq #(
     aborting = 1'b0;
     ready_percent = 100;
     hv_timing = 1'b0;
-    strip_index = 0;
+    transpose_index = 0;
     visit_index = 0;
     move_shifts = 0;
     released = 1'b0;
