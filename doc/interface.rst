@@ -369,7 +369,7 @@ block rows ceil(H/16).
      - A base or stride in use is not a multiple of 64 bytes (source, every enabled reference, QP map, field out, and field in when the temporal flag is set)
    * - 4
      - stride
-     - Source or reference stride below W x bps, QP stride below the CTU columns, field stride below 16 x block columns
+     - Source or reference stride below W x bps, QP stride below the CTU columns, field-out stride (and field-in stride when the temporal flag is set) below 16 x block columns
    * - 5
      - references
      - Number of references 0, or above the build's lanes
@@ -479,7 +479,7 @@ For CTU (cx, cy) the block reads:
      - Columns 64cx to min(64cx+63, W-1)
      - Picture rows 64cy to min(64cy+63, H-1)
    * - QP map
-     - One beat holding byte cx of QP row cy
+     - The bus-aligned beat holding byte cx of QP row cy
      - One
    * - Motion field in (temporal flag set)
      - Entries 4cx to min(4cx+3, ceil(W/16)-1)
@@ -565,6 +565,9 @@ words.
    * - 5:4
      - rate
      - 1 or 2
+   * - 7:6
+     - reserved
+     - ignored
    * - 15:8
      - start offset x, signed
      - any
@@ -596,7 +599,9 @@ words.
 
 The reset value of a step word has rate 0 and is illegal, so a job whose
 program was never written is rejected. Steps after the first last flag are not
-checked.
+checked, and the step that carries the first last flag is checked. Reasons 3
+and 4 check only the references that the build has, so a second reference on
+the small build is rejected with reason 5.
 
 Start points
 ~~~~~~~~~~~~
@@ -670,7 +675,8 @@ Let T be the cycle count when a candidate's evaluation ends, with every earlier
 event counted. A candidate is visited only if T is at most the job's budget.
 At the first candidate that would end past the budget the lane stops, and that
 candidate and all later ones are not visited. The lane's search-cycle count is
-T of the last visited candidate, and its budget-stop flag is set when a
+T of the last visited candidate (zero when none was visited), and its
+budget-stop flag is set when a
 candidate was dropped in this way.
 
 After a stop, every unit that has no visited candidate gets the start point of
@@ -799,7 +805,7 @@ the large build one bi-prediction entry per 2Nx2N PU.
    * - 61
      - Motion-field read error
    * - 62
-     - Refinement enabled
+     - Refinement ran (zero in this revision)
    * - 63
      - Temporal flag of the job
    * - 64
@@ -819,8 +825,8 @@ Beat 1 holds the MVPs of lane 0 and beat 2 those of lane 1, for unit u (D=0,
 Q0=1 to Q3=4) x in bits [24u+11:24u] and y in [24u+23:24u+12], signed quarter
 samples. Bits 127:120 are zero. All other bits are zero. In a marked CTU only
 the position, tag, flags, job fields and raster index of beat 0 are set, and
-QP, lambda, budget-stop, search cycles and beats 1 and 2 are zero. Beat 2 is
-zero when lane 1 is not enabled.
+QP, lambda, budget-stop, search cycles and beats 1 and 2 are zero. Beat 2 and the lane-1
+budget-stop and search-cycle fields are zero when lane 1 is not enabled.
 
 .. list-table:: PU entry
    :header-rows: 1
