@@ -96,6 +96,8 @@ module tme_out_field
                    outstanding_q != MaxOutstanding) begin
         aw_valid_q <= 1'b1;
       end
+      // A stop drops the rows whose address was never offered
+      if (stop_i && !start_i) rows_q <= aw_rows_q + 3'(aw_valid_q);
       outstanding_q <= outstanding_q + 6'(aw_done) - 6'(b_done);
     end
   end
@@ -159,8 +161,7 @@ module tme_out_field
   assign b_ready_o = b_ready_q;
   assign b_done_o = b_done;
   assign outstanding_o = outstanding_q;
-  assign idle_o = !aw_valid_q && (stop_i || aw_rows_q == rows_q) && (w_row_q == aw_rows_q) &&
-      !w_valid_q;
+  assign idle_o = !aw_valid_q && (aw_rows_q == rows_q) && (w_row_q == aw_rows_q) && !w_valid_q;
 
   // Assertions
   a_aw_stable :

@@ -1,0 +1,825 @@
+// Unit testbench of tme_out with stubs of the result buffers, a stream sink and a write slave
+module tb_out #(
+    parameter bit Large = 1'b0
+);
+  import tme_pkg::*;
+
+  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam int Lanes = Large ? 2 : 1;
+  localparam int Shapes = Large ? 13 : 5;
+  localparam int PusPerLane = Large ? 337 : 169;
+  localparam int RecordBeats = Large ? 762 : 172;
+  localparam int BusBytes = Large ? 32 : 16;
+  localparam int DataBits = 8 * BusBytes;
+  localparam int MaxCtus = 64;
+
+  typedef logic [127:0] beat_t;
+
+  // One PU of a lane list: unit, CU rectangle in the CTU and shape position
+  typedef struct {
+    int unit;
+    int cu_x;
+    int cu_y;
+    int cu_size;
+    int shape;
+  } pu_t;
+
+  // DUT ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  job_t job;
+  logic job_start;
+  logic abort;
+  logic tok_valid;
+  logic tok_ready;
+  ctu_token_t tok;
+  search_info_t [Cfg.Lanes-1:0] info;
+  logic mark_valid;
+  mark_t mark;
+  logic [Cfg.Lanes-1:0][PuIndexBits-1:0] res_addr;
+  pu_result_t [Cfg.Lanes-1:0] res;
+  logic [Cfg.Lanes-1:0] res_release;
+  rec_req_t rec_req;
+  rec_rsp_t rec_rsp;
+  axi_ax_t aw;
+  logic aw_valid;
+  logic aw_ready;
+  logic [DataBits-1:0] w_data;
+  logic [DataBits/8-1:0] w_strb;
+  logic w_last;
+  logic w_valid;
+  logic w_ready;
+  logic [1:0] b_resp;
+  logic b_valid;
+  logic b_ready;
+  logic line_valid;
+  line_update_t line;
+  logic line_done;
+  logic record_done;
+  logic job_end;
+  logic marked_out;
+  logic wr_err;
+  logic idle;
+
+  always #5 clk = ~clk;
+
+  tme_out #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .job_start_i  (job_start),
+      .abort_i      (abort),
+      .tok_valid_i  (tok_valid),
+      .tok_ready_o  (tok_ready),
+      .tok_i        (tok),
+      .info_i       (info),
+      .mark_valid_i (mark_valid),
+      .mark_i       (mark),
+      .res_addr_o   (res_addr),
+      .res_i        (res),
+      .res_release_o(res_release),
+      .rec_req_o    (rec_req),
+      .rec_rsp_i    (rec_rsp),
+      .aw_o         (aw),
+      .aw_valid_o   (aw_valid),
+      .aw_ready_i   (aw_ready),
+      .w_data_o     (w_data),
+      .w_strb_o     (w_strb),
+      .w_last_o     (w_last),
+      .w_valid_o    (w_valid),
+      .w_ready_i    (w_ready),
+      .b_resp_i     (b_resp),
+      .b_valid_i    (b_valid),
+      .b_ready_o    (b_ready),
+      .line_valid_o (line_valid),
+      .line_o       (line),
+      .line_done_o  (line_done),
+      .record_done_o(record_done),
+      .job_end_o    (job_end),
+      .marked_o     (marked_out),
+      .wr_err_o     (wr_err),
+      .idle_o       (idle)
+  );
+
+  // Test state
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+  pu_t pus[$];
+  int bi_pu[$];
+  int ready_pct;
+  int aw_ready_pct;
+  int w_ready_pct;
+  int b_delay_min;
+  int b_delay_max;
+  int err_pct;
+
+  // Job under test
+  int width;
+  int height;
+  int ctu_cols;
+  int ctu_rows;
+  int block_cols;
+  int block_rows;
+  int refs;
+  bit amp_on;
+  int ctus;
+
+  // Per CTU stimulus
+  search_info_t ctu_info[MaxCtus][2];
+  mark_t ctu_mark[MaxCtus];
+  pu_result_t results[MaxCtus][2][$];
+
+  // Observed
+  beat_t records[$][$];
+  beat_t partial[$];
+  longint record_first_offer[$];
+  longint offer_started;
+  bit offering;
+  longint last_tlast_cycle;
+  longint last_b_cycle;
+  longint job_end_cycle;
+  int job_ends;
+  int marked_count;
+  int wr_err_count;
+  int released;
+  int tokens_sent;
+  int marks_sent;
+  int line_updates[$];
+  line_update_t lines[$];
+  int line_dones;
+  bit stop_feed;
+  longint abort_cycle;
+  logic [7:0] memory[longint];
+  bit written[longint];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_out: %s", what);
+    end
+  endfunction
+
+  // PU lists as the specification builds them
+  function automatic void build_lists();
+    pus.delete();
+    bi_pu.delete();
+    for (int s = 0; s < Shapes; s++) pus.push_back('{0, 0, 0, 64, s});
+    bi_pu.push_back(0);
+    for (int k = 0; k < 4; k++) begin
+      int qx;
+      int qy;
+      qx = 32 * (k % 2);
+      qy = 32 * (k / 2);
+      bi_pu.push_back(pus.size());
+      for (int s = 0; s < Shapes; s++) pus.push_back('{1 + k, qx, qy, 32, s});
+      for (int c = 0; c < 4; c++) begin
+        bi_pu.push_back(pus.size());
+        for (int s = 0; s < Shapes; s++) begin
+          pus.push_back('{1 + k, qx + 16 * (c % 2), qy + 16 * (c / 2), 16, s});
+        end
+      end
+      for (int c = 0; c < 16; c++) begin
+        bi_pu.push_back(pus.size());
+        pus.push_back('{1 + k, qx + 8 * ((c & 1) + 2 * ((c >> 2) & 1)),
+                      qy + 8 * (((c >> 1) & 1) + 2 * ((c >> 3) & 1)), 8, 0});
+      end
+    end
+    check(pus.size() == PusPerLane, "PU list length");
+    check(bi_pu.size() == 85, "bi list length");
+  endfunction
+
+  // Lane PU index of the 16x16 2Nx2N PU over block (bx, by) of the CTU
+  function automatic int block_pu(int bx, int by);
+    foreach (pus[p]) begin
+      if (pus[p].cu_size == 16 && pus[p].shape == 0 && pus[p].cu_x == 16 * bx &&
+          pus[p].cu_y == 16 * by)
+        return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic beat_t entry_beat(int p, bit in_picture, bit has, pu_result_t r);
+    beat_t b;
+    b = '0;
+    if (has) begin
+      b[15:0] = r.mv.x;
+      b[31:16] = r.mv.y;
+      b[55:32] = r.sad;
+      b[79:56] = r.satd;
+      b[107:80] = r.cost;
+      b[108] = 1'b1;
+      b[110] = r.refined;
+      b[111] = r.satd_valid;
+    end
+    b[109] = in_picture;
+    b[120:112] = 9'(p);
+    return b;
+  endfunction
+
+  function automatic beat_t expected_beat(int n, int beat);
+    int cx;
+    int cy;
+    bit marked;
+    beat_t b;
+    cx = n % ctu_cols;
+    cy = n / ctu_cols;
+    marked = ctu_mark[n].marked;
+    b = '0;
+    if (beat == 0) begin
+      b[7:0] = 8'(cx);
+      b[15:8] = 8'(cy);
+      b[31:16] = job.tag;
+      b[56] = marked;
+      b[57] = cx == ctu_cols - 1;
+      b[58] = cx == ctu_cols - 1 && cy == ctu_rows - 1;
+      b[59] = ctu_mark[n].src_err;
+      b[60] = ctu_mark[n].strip_err;
+      b[61] = ctu_mark[n].field_err;
+      b[63] = job.temporal;
+      b[67:66] = 2'(refs);
+      b[127:112] = 16'(n);
+      if (!marked) begin
+        b[37:32] = ctu_info[n][0].qp;
+        b[55:40] = ctu_info[n][0].lambda;
+        for (int l = 0; l < refs; l++) begin
+          b[64+l] = ctu_info[n][l].budget_stop;
+          b[72+20*l+:20] = ctu_info[n][l].cycles;
+        end
+      end
+    end else if (beat < 3) begin
+      int l;
+      l = beat - 1;
+      if (!marked && l < refs) begin
+        for (int u = 0; u < 5; u++) begin
+          b[24*u+:12] = ctu_info[n][l].mvp[u].x[11:0];
+          b[24*u+12+:12] = ctu_info[n][l].mvp[u].y[11:0];
+        end
+      end
+    end else begin
+      int e;
+      int l;
+      int p;
+      bit in_picture;
+      bit has;
+      e = beat - 3;
+      l = e / PusPerLane;
+      p = (l < Lanes) ? e % PusPerLane : bi_pu[e-Lanes*PusPerLane];
+      in_picture = 64 * cx + pus[p].cu_x + pus[p].cu_size <= width &&
+          64 * cy + pus[p].cu_y + pus[p].cu_size <= height;
+      has = l < Lanes && l < refs && !marked && (pus[p].shape < 5 || amp_on);
+      if (has) b = entry_beat(p, in_picture, 1'b1, results[n][l][p]);
+      else b = entry_beat(p, in_picture, 1'b0, '0);
+    end
+    return b;
+  endfunction
+
+  // Field entry bytes of block (bx, by) of CTU n
+  function automatic logic [127:0] field_entry(int n, int bx, int by);
+    logic [127:0] e;
+    e = '0;
+    for (int l = 0; l < refs; l++) begin
+      if (!ctu_mark[n].marked) begin
+        e[32*l+:16] = results[n][l][block_pu(bx, by)].mv.x;
+        e[32*l+16+:16] = results[n][l][block_pu(bx, by)].mv.y;
+        e[64+l] = 1'b1;
+      end
+    end
+    return e;
+  endfunction
+
+  // Stream sink with back-pressure, one record per TLAST
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_rsp.tready <= 1'b0;
+      offering <= 1'b0;
+    end else begin
+      if (rec_req.tvalid && !offering && partial.size() == 0) begin
+        record_first_offer.push_back(cycle);
+        offering <= 1'b1;
+      end
+      if (rec_req.tvalid && rec_rsp.tready) begin
+        partial.push_back(rec_req.tdata);
+        check(rec_req.tlast == (partial.size() == RecordBeats), "TLAST position");
+        if (rec_req.tlast) begin
+          records.push_back(partial);
+          partial.delete();
+          offering <= 1'b0;
+          last_tlast_cycle = cycle;
+        end
+      end
+      rec_rsp.tready <= ($urandom_range(1, 100) <= ready_pct);
+    end
+  end
+
+  // Stream rules
+  beat_t held_data;
+  logic  held_last;
+  logic  held;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else begin
+      if (held) begin
+        check(rec_req.tvalid && rec_req.tdata == held_data && rec_req.tlast == held_last,
+              "TVALID dropped or TDATA changed before TREADY");
+      end
+      held <= rec_req.tvalid && !rec_rsp.tready;
+      held_data <= rec_req.tdata;
+      held_last <= rec_req.tlast;
+    end
+  end
+
+  // Write slave: addresses and data in order, responses after a random delay
+  typedef struct {
+    longint addr;
+    int beats;
+    int beat;
+  } burst_t;
+  burst_t aw_queue[$];
+  longint b_due[$];
+  bit b_error[$];
+  longint aw_first_offer;
+  bit aw_offering;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      b_valid <= 1'b0;
+      b_resp <= '0;
+      aw_offering <= 1'b0;
+    end else begin
+      if (aw_valid && !aw_offering) begin
+        aw_first_offer = cycle;
+        aw_offering <= 1'b1;
+        check(stop_feed == 0 || abort_cycle < 0 || cycle <= abort_cycle,
+              "burst offered after the abort");
+      end
+      if (aw_valid && aw_ready) begin
+        check(
+            aw.id == IdWrite && aw.burst == AxiBurstIncr && aw.cache == 4'b0011 &&
+                  aw.size == 3'($clog2(
+            BusBytes)), "AW attributes");
+        check(aw.addr % 64 == 0 && (aw.len + 1) * BusBytes <= 64, "AW row burst");
+        aw_queue.push_back('{aw.addr, aw.len + 1, 0});
+        aw_offering <= 1'b0;
+      end
+      if (w_valid && w_ready) begin
+        check(aw_queue.size() != 0, "W beat before its address");
+        if (aw_queue.size() != 0) begin
+          for (int k = 0; k < BusBytes; k++) begin
+            if (w_strb[k]) begin
+              longint a;
+              a = aw_queue[0].addr + BusBytes * aw_queue[0].beat + k;
+              memory[a] = w_data[8*k+:8];
+              written[a] = 1'b1;
+            end
+          end
+          aw_queue[0].beat++;
+          check(w_last == (aw_queue[0].beat == aw_queue[0].beats), "WLAST position");
+          if (w_last) begin
+            void'(aw_queue.pop_front());
+            b_due.push_back(cycle + $urandom_range(b_delay_min, b_delay_max));
+            b_error.push_back($urandom_range(1, 100) <= err_pct);
+          end
+        end
+      end
+      if (b_valid && b_ready) begin
+        last_b_cycle = cycle;
+        if (b_resp[1]) wr_err_count++;
+      end
+      if (!b_valid || b_ready) begin
+        b_valid <= 1'b0;
+        if (b_due.size() != 0 && b_due[0] <= cycle) begin
+          void'(b_due.pop_front());
+          b_valid <= 1'b1;
+          b_resp  <= b_error.pop_front() ? AxiRespSlverr : AxiRespOkay;
+        end
+      end
+      aw_ready <= ($urandom_range(1, 100) <= aw_ready_pct);
+      w_ready  <= ($urandom_range(1, 100) <= w_ready_pct);
+    end
+  end
+
+  // Result buffers of the lanes, read one cycle after the address
+  int oldest;
+  always @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (oldest < tokens_sent && l < refs) begin
+        res[l] <= results[oldest][l][res_addr[l]];
+      end else begin
+        res[l] <= 'x;
+      end
+    end
+    if (rst_n && res_release != '0) begin
+      for (int l = 0; l < Lanes; l++) begin
+        check(res_release[l] == (l < refs), "release of a disabled lane");
+      end
+      oldest   <= oldest + 1;
+      released <= released + 1;
+    end
+  end
+
+  // Line-buffer updates
+  always @(posedge clk) begin
+    if (rst_n && line_valid) lines.push_back(line);
+    if (rst_n && line_done) line_dones <= line_dones + 1;
+    if (rst_n && job_end) begin
+      job_ends <= job_ends + 1;
+      job_end_cycle = cycle;
+    end
+    if (rst_n && marked_out) marked_count <= marked_count + 1;
+  end
+
+  // Write errors are reported one cycle after the response
+  logic b_error_seen;
+  always @(posedge clk) begin
+    b_error_seen <= rst_n && b_valid && b_ready && b_resp[1];
+    if (rst_n) check(wr_err == b_error_seen, "write error pulse");
+  end
+
+  // Stimulus of one job
+  task automatic make_job(input int tag);
+    width = 8 * $urandom_range(1, Large ? 40 : 48);
+    height = 8 * $urandom_range(1, 24);
+    ctu_cols = (width + 63) / 64;
+    ctu_rows = (height + 63) / 64;
+    block_cols = (width + 15) / 16;
+    block_rows = (height + 15) / 16;
+    refs = $urandom_range(1, Lanes);
+    amp_on = Large && $urandom_range(0, 1);
+    ctus = ctu_cols * ctu_rows;
+    job = '0;
+    job.tag = 16'(tag);
+    job.width = 13'(width);
+    job.height = 13'(height);
+    job.num_refs = 2'(refs);
+    job.temporal = $urandom_range(0, 1);
+    job.refine = $urandom_range(0, 1);
+    job.amp = amp_on;
+    job.fout_base = 64 * $urandom_range(0, 1000) + 32'h1000_0000;
+    job.fout_stride = 64 * $urandom_range((16 * block_cols + 63) / 64, 20);
+    job.ctu_cols = 7'(ctu_cols);
+    job.ctu_rows = 6'(ctu_rows);
+    job.block_cols = 9'(block_cols);
+    job.block_rows = 8'(block_rows);
+    for (int n = 0; n < ctus; n++) begin
+      logic [2:0] flags;
+      flags = ($urandom_range(1, 100) <= 25) ? 3'($urandom_range(1, 7)) : 3'b0;
+      ctu_mark[n] = '0;
+      ctu_mark[n].ctu_x = 6'(n % ctu_cols);
+      ctu_mark[n].ctu_y = 6'(n / ctu_cols);
+      ctu_mark[n].src_err = flags[0];
+      ctu_mark[n].strip_err = flags[1];
+      ctu_mark[n].field_err = flags[2];
+      ctu_mark[n].marked = |flags;
+      for (int l = 0; l < 2; l++) begin
+        ctu_info[n][l] = '0;
+        if (l < refs) begin
+          ctu_info[n][l].budget_stop = $urandom_range(0, 1);
+          ctu_info[n][l].cycles = 20'($urandom());
+          ctu_info[n][l].qp = 6'($urandom_range(0, 51));
+          ctu_info[n][l].lambda = 16'($urandom());
+          for (int u = 0; u < 5; u++) begin
+            ctu_info[n][l].mvp[u].x = 16'($signed(12'($urandom())));
+            ctu_info[n][l].mvp[u].y = 16'($signed(12'($urandom())));
+          end
+        end
+        if (l == 1) begin
+          ctu_info[n][1].qp = ctu_info[n][0].qp;
+          ctu_info[n][1].lambda = ctu_info[n][0].lambda;
+        end
+        results[n][l].delete();
+        for (int p = 0; p < PusPerLane; p++) begin
+          pu_result_t r;
+          r.mv.x = 16'($urandom());
+          r.mv.y = 16'($urandom());
+          r.sad = 24'($urandom());
+          r.satd = 24'($urandom());
+          r.cost = 28'($urandom());
+          r.refined = $urandom_range(0, 1);
+          r.satd_valid = $urandom_range(0, 1);
+          results[n][l].push_back(r);
+        end
+      end
+    end
+  endtask
+
+  // Tokens in raster order while at most two result buffers are held
+  task automatic feed_tokens();
+    while (tokens_sent < ctus && !stop_feed) begin
+      int n;
+      n = tokens_sent;
+      if (n - released >= 2) begin
+        @(negedge clk);
+        continue;
+      end
+      repeat ($urandom_range(0, 30)) @(negedge clk);
+      if (stop_feed) break;
+      tok = '0;
+      tok.ctu_x = 6'(n % ctu_cols);
+      tok.ctu_y = 6'(n / ctu_cols);
+      tok.last_col = (n % ctu_cols) == ctu_cols - 1;
+      tok.last_row = (n / ctu_cols) == ctu_rows - 1;
+      tok.src_err = $urandom_range(0, 1);
+      for (int l = 0; l < Lanes; l++) info[l] = ctu_info[n][l];
+      tokens_sent++;
+      tok_valid = 1'b1;
+      do @(posedge clk); while (!tok_ready);
+      @(negedge clk);
+      tok_valid = 1'b0;
+      tok = 'x;
+    end
+  endtask
+
+  // Marks in raster order, up to three ahead of the released CTUs
+  task automatic feed_marks();
+    while (marks_sent < ctus && !stop_feed) begin
+      @(negedge clk);
+      if (marks_sent - released < 3 && $urandom_range(1, 100) <= 10) begin
+        mark = ctu_mark[marks_sent];
+        mark_valid = 1'b1;
+        marks_sent++;
+        @(negedge clk);
+        mark_valid = 1'b0;
+        mark = 'x;
+      end
+    end
+  endtask
+
+  task automatic start_job(input int tag);
+    make_job(tag);
+    records.delete();
+    record_first_offer.delete();
+    lines.delete();
+    line_dones = 0;
+    job_ends = 0;
+    marked_count = 0;
+    wr_err_count = 0;
+    released = 0;
+    oldest = 0;
+    tokens_sent = 0;
+    marks_sent = 0;
+    stop_feed = 0;
+    abort_cycle = -1;
+    last_tlast_cycle = -1;
+    last_b_cycle = -1;
+    job_end_cycle = -1;
+    memory.delete();
+    written.delete();
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+  endtask
+
+  // Compare records, field and line updates of CTUs 0 to count-1
+  task automatic check_ctus(input int count);
+    int expected_marked;
+    expected_marked = 0;
+    check(records.size() == count, $sformatf("%0d records, expected %0d", records.size(), count));
+    for (int n = 0; n < records.size() && n < count; n++) begin
+      int bad;
+      bad = 0;
+      if (ctu_mark[n].marked) expected_marked++;
+      for (int b = 0; b < RecordBeats; b++) begin
+        beat_t want;
+        want = expected_beat(n, b);
+        if (records[n][b] !== want) begin
+          if (bad < 4) begin
+            $error("tb_out: CTU %0d beat %0d is %032x, expected %032x", n, b, records[n][b], want);
+          end
+          bad++;
+        end
+      end
+      check(bad == 0, $sformatf("CTU %0d record, %0d beats differ", n, bad));
+    end
+    check(marked_count == expected_marked, "marked record pulses");
+  endtask
+
+  task automatic check_field(input int count);
+    longint expected_bytes;
+    expected_bytes = 0;
+    for (int n = 0; n < count; n++) begin
+      int cx;
+      int cy;
+      cx = n % ctu_cols;
+      cy = n / ctu_cols;
+      for (int by = 0; by < 4 && 4 * cy + by < block_rows; by++) begin
+        for (int bx = 0; bx < 4 && 4 * cx + bx < block_cols; bx++) begin
+          logic [127:0] want;
+          longint a;
+          bit ok;
+          want = field_entry(n, bx, by);
+          a = longint'(job.fout_base) + (4 * cy + by) * longint'(job.fout_stride) + 16 * (4 * cx + bx);
+          ok = 1;
+          for (int k = 0; k < 16; k++) begin
+            if (!written.exists(a + k) || memory[a+k] !== want[8*k+:8]) ok = 0;
+          end
+          check(ok, $sformatf("field entry of block (%0d, %0d)", 4 * cx + bx, 4 * cy + by));
+          expected_bytes += 16;
+        end
+      end
+    end
+    check(written.num() == expected_bytes, $sformatf(
+          "%0d field bytes written, expected %0d", written.num(), expected_bytes));
+  endtask
+
+  task automatic check_lines(input int count);
+    int k;
+    k = 0;
+    for (int n = 0; n < count; n++) begin
+      int cx;
+      cx = n % ctu_cols;
+      for (int bx = 0; bx < 4 && 4 * cx + bx < block_cols; bx++) begin
+        if (k < lines.size()) begin
+          line_update_t u;
+          bit ok;
+          u  = lines[k];
+          ok = u.block_col == 9'(4 * cx + bx);
+          for (int l = 0; l < Lanes; l++) begin
+            bit v;
+            v = l < refs && !ctu_mark[n].marked;
+            ok &= u.valid[l] == v;
+            if (v) begin
+              ok &= u.mv_x[l] == results[n][l][block_pu(bx, 3)].mv.x;
+              ok &= u.mv_y[l] == results[n][l][block_pu(bx, 3)].mv.y;
+            end else begin
+              ok &= u.mv_x[l] == '0 && u.mv_y[l] == '0;
+            end
+          end
+          check(ok, $sformatf("line update %0d of CTU %0d", bx, n));
+        end
+        k++;
+      end
+    end
+    check(lines.size() == k, $sformatf("%0d line updates, expected %0d", lines.size(), k));
+    check(line_dones == count, $sformatf("%0d line-done pulses, expected %0d", line_dones, count));
+  endtask
+
+  task automatic run_full_job(input int tag);
+    start_job(tag);
+    fork
+      feed_tokens();
+      feed_marks();
+    join
+    fork
+      begin
+        wait (job_ends != 0);
+      end
+      begin
+        repeat (400000) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    repeat (20) @(negedge clk);
+    check(job_ends == 1, $sformatf("%0d job-end pulses", job_ends));
+    check(job_end_cycle == ((last_tlast_cycle > last_b_cycle) ? last_tlast_cycle : last_b_cycle),
+          $sformatf(
+          "job end at %0d, last TLAST at %0d, last response at %0d",
+          job_end_cycle,
+          last_tlast_cycle,
+          last_b_cycle
+          ));
+    check(idle && aw_queue.size() == 0 && b_due.size() == 0, "not idle after the job");
+    check(released == ctus, "result buffers not all released");
+    check_ctus(ctus);
+    check_field(ctus);
+    check_lines(ctus);
+    $display(
+        "tb_out: job %0d, %0dx%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d",
+        tag, width, height, ctus, refs, marked_count, wr_err_count, cycle);
+  endtask
+
+  // Abort at a random point, at the first offer of a record, or between the issue of a record's
+  // first beat and its offer, then check what was sent
+  task automatic run_aborted_job(input int tag, input int mode);
+    int delay;
+    start_job(tag);
+    delay = $urandom_range(10, ctus * RecordBeats / 2 + 10);
+    fork
+      feed_tokens();
+      feed_marks();
+      begin
+        int waited;
+        waited = 0;
+        forever begin
+          @(negedge clk);
+          waited++;
+          if (job_ends != 0) break;
+          if (mode == 0 && waited >= delay) break;
+          if (mode == 1 && waited >= delay && rec_req.tvalid && !offering && partial.size() == 0)
+            break;
+          if (mode == 2 && waited >= delay && dut.u_rec.credits_used_q != '0 &&
+              !rec_req.tvalid && !offering && partial.size() == 0)
+            break;
+        end
+        abort = 1'b1;
+        abort_cycle = cycle;
+        stop_feed = 1;
+        @(negedge clk);
+        abort = 1'b0;
+      end
+    join
+    fork
+      wait (idle);
+      repeat (100000) @(negedge clk);
+    join_any
+    disable fork;
+    repeat (5) @(negedge clk);
+    check(idle, "not idle after the abort");
+    check(job_ends == 0 || job_end_cycle < abort_cycle, "job end after the abort");
+    check(partial.size() == 0, "record cut short by the abort");
+    foreach (record_first_offer[i]) begin
+      check(record_first_offer[i] <= abort_cycle, $sformatf(
+            "record %0d first offered at %0d, after the abort at %0d",
+            i,
+            record_first_offer[i],
+            abort_cycle
+            ));
+    end
+    check(aw_queue.size() == 0 && b_due.size() == 0 && !b_valid, "write left open by the abort");
+    if (job_ends == 0) check_ctus(records.size());
+    $display("tb_out: job %0d aborted at %0d (mode %0d) after %0d of %0d records", tag,
+             abort_cycle, mode, records.size(), ctus);
+  endtask
+
+  initial begin
+    string scenario;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
+    job = '0;
+    job_start = 1'b0;
+    abort = 1'b0;
+    tok_valid = 1'b0;
+    tok = '0;
+    info = '0;
+    mark_valid = 1'b0;
+    mark = '0;
+    ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 4;
+    err_pct = 0;
+    build_lists();
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!rec_req.tvalid && !aw_valid && !w_valid && !b_ready && !line_valid,
+          "port active in reset");
+    rst_n = 1'b1;
+
+    case (scenario)
+      "normal": begin
+        b_delay_min = 1;
+        run_full_job(1);
+
+        // Last response after the last record, then the other way round
+        b_delay_min = 400;
+        b_delay_max = 600;
+        run_full_job(2);
+        ready_pct   = 15;
+        b_delay_min = 1;
+        b_delay_max = 2;
+        run_full_job(3);
+
+        for (int n = 0; n < 4; n++) begin
+          ready_pct = $urandom_range(20, 100);
+          aw_ready_pct = $urandom_range(20, 100);
+          w_ready_pct = $urandom_range(20, 100);
+          b_delay_max = $urandom_range(1, 300);
+          err_pct = $urandom_range(0, 30);
+          run_full_job(4 + n);
+        end
+      end
+      "abort": begin
+        b_delay_min = 1;
+        for (int n = 0; n < 6; n++) begin
+          ready_pct = $urandom_range(20, 100);
+          aw_ready_pct = $urandom_range(20, 100);
+          w_ready_pct = $urandom_range(20, 100);
+          b_delay_max = $urandom_range(1, 200);
+          run_aborted_job(10 + 2 * n, n % 3);
+          run_full_job(11 + 2 * n);
+        end
+      end
+      default: $error("tb_out: unknown scenario %s", scenario);
+    endcase
+
+    $display("tb_out %s %s: %0d checks, %0d errors", Large ? "large" : "small", scenario, checks,
+             errors);
+    if (errors != 0) $error("tb_out: FAILED");
+    $finish;
+  end
+
+  initial begin
+    #100ms;
+    $error("tb_out: timeout");
+    $finish;
+  end
+
+endmodule
