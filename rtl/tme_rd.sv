@@ -71,12 +71,14 @@ module tme_rd
 
   logic [StreamBits-1:0] rr_q;
   logic [StreamBits-1:0] pick;
+  logic [StreamBits-1:0] candidate;
   logic pick_valid;
   front_t picked;
   logic [BeatBits-1:0] tail_last;
   logic room_one;
   logic room_two;
   logic ar_load;
+  logic grant_early;
   logic grant;
   logic issue_tail;
   logic drop_tail;
@@ -88,6 +90,11 @@ module tme_rd
   logic tail_valid_q;
   burst_t tail_burst_q;
   logic [CreditBits-1:0] reserved_q;
+  logic [CreditBits-1:0] credits_kept;
+  logic [CreditBits-1:0] credits_taken;
+  logic [CreditBits-1:0] credits_kept_less;
+  logic [CreditBits-1:0] credits_taken_less;
+  logic [1:0] credit_pick;
 
   logic [RdStreams-1:0] track_push;
   logic [RdStreams-1:0] track_pop;
@@ -102,6 +109,7 @@ module tme_rd
   burst_t r_burst;
   logic [BeatBits-1:0] r_count;
   logic burst_done;
+  logic [AxiMaxDataBits-1:0] r_data_wide;
 
   logic [RdStreams-1:0] beat_valid_q;
   rd_beat_t beat_q;
@@ -115,13 +123,15 @@ module tme_rd
     end
   end
 
-  // Drop lasts until everything issued before it has come back
+  // A drop lasts until everything issued before it has come back. Requests
+  // taken meanwhile are thrown away, so the drop ends only in an idle cycle
+  // that accepts none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropping_q <= 1'b0;
     end else if (drop_i) begin
       dropping_q <= 1'b1;
-    end else if (idle_o) begin
+    end else if (idle_o && !(|(req_valid_i & req_ready_o))) begin
       dropping_q <= 1'b0;
     end
   end
@@ -161,10 +171,12 @@ module tme_rd
   always_comb begin
     pick_valid = 1'b0;
     pick = '0;
+    candidate = '0;
     for (int k = RdStreams; k >= 1; k--) begin
-      if (front_valid[StreamBits'(rr_q+StreamBits'(k))]) begin
+      candidate = rr_q + StreamBits'(k);
+      if (front_valid[candidate]) begin
         pick_valid = 1'b1;
-        pick = StreamBits'(rr_q + StreamBits'(k));
+        pick = candidate;
       end
     end
   end
@@ -180,8 +192,8 @@ module tme_rd
   assign ar_load = !ar_valid_q || ar_ready_i;
   assign issue_tail = tail_valid_q && ar_load && !stop;
   assign drop_tail = tail_valid_q && stop;
-  assign grant = pick_valid && !tail_valid_q && ar_load && !stop &&
-      (picked.split ? room_two : room_one);
+  assign grant_early = pick_valid && !tail_valid_q && !stop && (picked.split ? room_two : room_one);
+  assign grant = grant_early && ar_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,17 +262,26 @@ module tme_rd
   assign ar_o = ar_q;
   assign ar_valid_o = ar_valid_q;
 
-  // Credits
+  // Credits. ARREADY and RLAST come late in the cycle, so all four sums are
+  // formed ahead and the two handshakes only pick one.
   assign burst_done = r_fire && r_last_i;
+  assign credits_kept = reserved_q - (drop_tail ? CreditBits'(1) : '0);
+  assign credits_taken = credits_kept +
+      (grant_early ? (picked.split ? CreditBits'(2) : CreditBits'(1)) : '0);
+  assign credits_kept_less = credits_kept - 1'b1;
+  assign credits_taken_less = credits_taken - 1'b1;
+  assign credit_pick = {ar_load, burst_done};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
     end else begin
-      reserved_q <= reserved_q
-          + (grant ? (picked.split ? CreditBits'(2) : CreditBits'(1)) : '0)
-          - (burst_done ? CreditBits'(1) : '0)
-          - (drop_tail ? CreditBits'(1) : '0);
+      case (credit_pick)
+        2'b00:   reserved_q <= credits_kept;
+        2'b01:   reserved_q <= credits_kept_less;
+        2'b10:   reserved_q <= credits_taken;
+        default: reserved_q <= credits_taken_less;
+      endcase
     end
   end
 
@@ -311,13 +332,19 @@ module tme_rd
     end
   end
 
+  if (Cfg.AxiDataBits < AxiMaxDataBits) begin : gen_pad
+    assign r_data_wide = {{(AxiMaxDataBits - Cfg.AxiDataBits) {1'b0}}, r_data_i};
+  end else begin : gen_full
+    assign r_data_wide = r_data_i;
+  end
+
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
       beat_q.tag  <= r_burst.tag;
       beat_q.beat <= 5'(r_burst.first_beat + r_count);
       beat_q.last <= r_last_i && r_burst.closes;
       beat_q.err  <= r_resp_i inside {AxiRespSlverr, AxiRespDecerr};
-      beat_q.data <= AxiMaxDataBits'(r_data_i);
+      beat_q.data <= r_data_wide;
     end
   end
 
