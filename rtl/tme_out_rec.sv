@@ -35,6 +35,8 @@ module tme_out_rec
 
   localparam int unsigned PusPerCu = Cfg.PusPerD;
   localparam int unsigned BiEntries = Cfg.Bi ? 85 : 1;
+  localparam int unsigned BiSlots = 128;
+  localparam int unsigned PuSlots = 2 ** PuIndexBits;
   localparam int unsigned LaneBeats = Lanes * Cfg.PusPerLane;
   localparam int unsigned BeatBits = $clog2(Cfg.RecordBeats);
   localparam int unsigned FifoDepth = 4;
@@ -110,15 +112,16 @@ module tme_out_rec
     return geom;
   endfunction
 
-  function automatic pu_geom_t [Cfg.PusPerLane-1:0] geom_table();
-    pu_geom_t [Cfg.PusPerLane-1:0] table_out;
+  function automatic pu_geom_t [PuSlots-1:0] geom_table();
+    pu_geom_t [PuSlots-1:0] table_out;
+    table_out = '0;
     for (int unsigned p = 0; p < Cfg.PusPerLane; p++) table_out[p] = geom_of(p);
     return table_out;
   endfunction
 
   // Lane PU index of each bi-prediction entry
-  function automatic logic [BiEntries-1:0][PuIndexBits-1:0] bi_table();
-    logic [BiEntries-1:0][PuIndexBits-1:0] table_out;
+  function automatic logic [BiSlots-1:0][PuIndexBits-1:0] bi_table();
+    logic [BiSlots-1:0][PuIndexBits-1:0] table_out;
     table_out = '0;
     for (int unsigned e = 1; e < BiEntries; e++) begin
       int unsigned k;
@@ -145,8 +148,9 @@ module tme_out_rec
     return table_out;
   endfunction
 
-  localparam pu_geom_t [Cfg.PusPerLane-1:0] Geom = geom_table();
-  localparam logic [BiEntries-1:0][PuIndexBits-1:0] BiPu = bi_table();
+  // Tables are padded to a power of two so that no index passes their end
+  localparam pu_geom_t [PuSlots-1:0] Geom = geom_table();
+  localparam logic [BiSlots-1:0][PuIndexBits-1:0] BiPu = bi_table();
   localparam logic [15:0][PuIndexBits-1:0] BlockPu = block_table();
 
   // Issue state
@@ -201,7 +205,7 @@ module tme_out_rec
       issued.kind = section_q;
       issued.lane = lane_q;
       issued.last = last_beat;
-      issued.index = (section_q == KindBi) ? BiPu[index_q] : index_q;
+      issued.index = (section_q == KindBi) ? BiPu[index_q[6:0]] : index_q;
       next_addr = index_q;
     end
   end
@@ -296,11 +300,17 @@ module tme_out_rec
   always_comb begin
     entry_t entry;
     pu_result_t result;
+    logic lane_on;
     logic has_result;
+    logic [RecordBits-1:0] header;
 
-    result = res_i[stage2_q.lane];
-    has_result = (stage2_q.kind == KindLane) && lane_en_i[stage2_q.lane] && !marked_i &&
-        (!amp2_q || amp_i);
+    result  = res_i[0];
+    lane_on = lane_en_i[0];
+    if (Lanes > 1 && stage2_q.lane) begin
+      result  = res_i[Lanes-1];
+      lane_on = lane_en_i[Lanes-1];
+    end
+    has_result = (stage2_q.kind == KindLane) && lane_on && !marked_i && (!amp2_q || amp_i);
     entry = '0;
     entry.pu_index = stage2_q.index;
     entry.in_picture = inside2_q;
@@ -317,7 +327,12 @@ module tme_out_rec
     fifo_in = '0;
     fifo_in.marked = marked_i;
     fifo_in.last = stage2_q.last;
-    fifo_in.data = (stage2_q.kind == KindHeader) ? header_i[stage2_q.index[1:0]] : entry;
+    case (stage2_q.index[1:0])
+      2'd0: header = header_i[0];
+      2'd1: header = header_i[1];
+      default: header = header_i[2];
+    endcase
+    fifo_in.data  = (stage2_q.kind == KindHeader) ? header : entry;
     fifo_in_valid = stage2_q.valid && (stage2_q.kind != KindGather);
   end
 

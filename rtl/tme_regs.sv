@@ -93,8 +93,8 @@ module tme_regs
   // Register word of a job descriptor, in staging order
   // verilator lint_off UNUSEDSIGNAL
   // The derived counts have no register word
-  function automatic logic [31:0] job_word(job_t job, logic [4:0] index);
-    case (index)
+  function automatic logic [31:0] job_word(job_t job, logic [4:0] word_index);
+    case (word_index)
       5'd0: return {3'b0, job.height, 3'b0, job.width};
       5'd1:
       return {
@@ -129,10 +129,10 @@ module tme_regs
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic job_t job_write(job_t job, logic [4:0] index, logic [31:0] data);
+  function automatic job_t job_write(job_t job, logic [4:0] word_index, logic [31:0] data);
     job_t next;
     next = job;
-    case (index)
+    case (word_index)
       5'd0: begin
         next.width  = data[12:0];
         next.height = data[28:16];
@@ -332,7 +332,7 @@ module tme_regs
       };
       SelStatus:
       read_value = {
-        running_q ? job_q.tag : 16'h0, 10'b0, queue_full, 3'(queue_count), draining_q, running_q
+        running_q ? job_q.tag : 16'h0, 10'b0, queue_full, queue_count, draining_q, running_q
       };
       SelIntStatus: read_value = 32'(int_status_q);
       SelIntEnable: read_value = 32'(int_enable_q);
@@ -341,7 +341,7 @@ module tme_regs
       SelAbortInfo: read_value = {15'b0, abort_stopped_q, abort_tag_q};
       SelStage: read_value = job_word(stage_q, index[4:0]);
       SelShadow: read_value = running_q ? job_word(job_q, index[4:0]) : '0;
-      SelLambda: read_value = 32'(lambda_q[index[5:0]]);
+      SelLambda: read_value = (index < 8'(NumQp)) ? 32'(lambda_q[index[5:0]]) : '0;
       default: read_value = '0;
     endcase
   end
@@ -416,7 +416,9 @@ module tme_regs
       end
       int_enable_q <= int_enable_d;
       if (table_write && tables_open && sel_q == SelLambda) begin
-        lambda_q[index_q[5:0]] <= apb_req_i.pwdata[LambdaBits-1:0];
+        for (int q = 0; q < NumQp; q++) begin
+          if (index_q == 8'(q)) lambda_q[q] <= apb_req_i.pwdata[LambdaBits-1:0];
+        end
       end
       if (step_write) begin
         word_written_q[index_q] <= 1'b1;
@@ -441,7 +443,9 @@ module tme_regs
       lambda_o <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        lambda_o[lane] <= lambda_q[lookup_qp[lane]];
+        for (int q = 0; q < NumQp; q++) begin
+          if (lookup_qp[lane] == 6'(q)) lambda_o[lane] <= lambda_q[q];
+        end
       end
     end
   end
