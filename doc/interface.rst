@@ -109,9 +109,10 @@ The top has one parameter ``Cfg`` of type ``tme_cfg_t`` (``TmeCfgLarge`` or
 Reset
 -----
 
-There is one clock domain and one reset. While ``rst_ni`` is low, no port
-accepts or offers a transfer: PREADY, RREADY, BREADY, AWVALID, WVALID, ARVALID
-and TVALID are low, and ``irq_o`` is low. Reset clears the job queue, the
+There is one clock domain and one reset. While ``rst_ni`` is low, no port accepts or offers a transfer: PREADY, RREADY,
+BREADY, AWVALID, WVALID, ARVALID and TVALID are low, and ``irq_o`` is low.
+RREADY and BREADY come from registers and rise at the first clock edge after
+``rst_ni`` rises. Reset clears the job queue, the
 staging and shadow registers, the status and interrupt bits, the lambda table,
 the microcode store, the line buffer and every control state. The first APB
 access after ``rst_ni`` rises is served normally, with no wait state.
