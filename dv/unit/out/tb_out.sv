@@ -136,6 +136,7 @@ module tb_out #(
   beat_t records[$][$];
   beat_t partial[$];
   longint record_first_offer[$];
+  longint record_last_beat[$];
   longint offer_started;
   bit offering;
   longint last_tlast_cycle;
@@ -298,6 +299,7 @@ module tb_out #(
     if (!rst_n) begin
       rec_rsp.tready <= 1'b0;
       offering <= 1'b0;
+      partial.delete();
     end else begin
       if (rec_req.tvalid && !offering && partial.size() == 0) begin
         record_first_offer.push_back(cycle);
@@ -308,6 +310,7 @@ module tb_out #(
         check(rec_req.tlast == (partial.size() == RecordBeats), "TLAST position");
         if (rec_req.tlast) begin
           records.push_back(partial);
+          record_last_beat.push_back(cycle);
           partial.delete();
           offering <= 1'b0;
           last_tlast_cycle = cycle;
@@ -354,6 +357,9 @@ module tb_out #(
       b_valid <= 1'b0;
       b_resp <= '0;
       aw_offering <= 1'b0;
+      aw_queue.delete();
+      b_due.delete();
+      b_error.delete();
     end else begin
       if (aw_valid && !aw_offering) begin
         aw_first_offer = cycle;
@@ -557,6 +563,7 @@ module tb_out #(
     make_job(tag);
     records.delete();
     record_first_offer.delete();
+    record_last_beat.delete();
     lines.delete();
     line_dones = 0;
     job_ends = 0;
@@ -692,6 +699,15 @@ module tb_out #(
     check_ctus(ctus);
     check_field(ctus);
     check_lines(ctus);
+    if (ready_pct == 100) begin
+      foreach (record_last_beat[i]) begin
+        check(record_last_beat[i] - record_first_offer[i] == RecordBeats - 1, $sformatf(
+              "record %0d took %0d cycles to a ready sink",
+              i,
+              record_last_beat[i] - record_first_offer[i] + 1
+              ));
+      end
+    end
     $display(
         "tb_out: job %0d, %0dx%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d",
         tag, width, height, ctus, refs, marked_count, wr_err_count, cycle);
@@ -805,6 +821,41 @@ module tb_out #(
           b_delay_max = $urandom_range(1, 200);
           run_aborted_job(10 + 2 * n, n % 3);
           run_full_job(11 + 2 * n);
+        end
+      end
+      "reset": begin
+        b_delay_min = 1;
+        for (int n = 0; n < 4; n++) begin
+          int delay;
+          ready_pct = $urandom_range(30, 100);
+          aw_ready_pct = $urandom_range(30, 100);
+          w_ready_pct = $urandom_range(30, 100);
+          b_delay_max = $urandom_range(1, 100);
+          start_job(20 + 2 * n);
+          delay = $urandom_range(5, ctus * RecordBeats);
+          fork
+            feed_tokens();
+            feed_marks();
+            begin
+              repeat (delay) @(negedge clk);
+              stop_feed = 1;
+              rst_n = 1'b0;
+              repeat (3) begin
+                @(negedge clk);
+                check(
+                    !rec_req.tvalid && !aw_valid && !w_valid && !b_ready && !line_valid &&
+                          !job_end && res_release == '0,
+                    "port active in reset");
+              end
+              tok_valid  = 1'b0;
+              mark_valid = 1'b0;
+            end
+          join
+          @(posedge clk);
+          rst_n <= 1'b1;
+          $display("tb_out: job %0d reset at %0d after %0d records", 20 + 2 * n, cycle,
+                   records.size());
+          run_full_job(21 + 2 * n);
         end
       end
       default: $error("tb_out: unknown scenario %s", scenario);
