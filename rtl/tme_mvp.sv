@@ -1,0 +1,484 @@
+// Predictors, trackers and results of one search lane
+//
+// When the sequencer asks for a CTU's predictors, we wait until the row above has written the
+// line-buffer entries this CTU reads, then form the left, above and temporal predictors of the
+// five units one unit per cycle and fix the MVPs and lambda for the CTU. During the search every
+// candidate is costed and tracked, and at the end of the search the trackers are copied into the
+// free half of a double-buffered result RAM, which the output stage reads and releases.
+module tme_mvp
+  import tme_pkg::*;
+#(
+    parameter tme_cfg_t    Cfg  = TmeCfgSmall,
+    parameter int unsigned Lane = 0
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  job_t                                                 job_i,
+    input  logic                                                 job_start_i,
+    input  logic                                                 abort_i,
+    input  logic                                                 start_valid_i,
+    input  fetch_info_t                                          fetch_i,
+    output unit_start_t  [         NumUnits-1:0]                 start_o,
+    output logic                                                 start_ready_o,
+    output imv_t         [         NumUnits-1:0]                 prior_o,
+    output logic                                                 track_valid_o,
+    output unit_e                                                track_unit_o,
+    input  logic                                                 end_valid_i,
+    output logic                                                 end_ready_o,
+    input  logic                                                 pu_valid_i,
+    input  cand_tag_t                                            pu_tag_i,
+    input  logic         [Cfg.PusPerQuarter-1:0][RawSadBits-1:0] pu_sad_i,
+    output logic         [                  5:0]                 lambda_qp_o,
+    input  logic         [       LambdaBits-1:0]                 lambda_i,
+    input  logic                                                 mark_valid_i,
+    input  mark_t                                                mark_i,
+    input  logic                                                 line_valid_i,
+    input  line_update_t                                         line_i,
+    input  logic                                                 line_done_i,
+    output search_info_t                                         info_o,
+    input  logic         [      PuIndexBits-1:0]                 res_addr_i,
+    output pu_result_t                                           res_o,
+    input  logic                                                 res_release_i
+);
+
+  localparam int unsigned Pus = Cfg.PusPerQuarter;
+  localparam int unsigned PusD = Cfg.PusPerD;
+  localparam int unsigned PusLane = Cfg.PusPerLane;
+  localparam int unsigned IndexBits = $clog2(Pus);
+  localparam int unsigned CountBits = 12;
+  localparam int unsigned LineEntryBits = 2 * ImvBits;
+  localparam int unsigned ResultBits = $bits(imv_t) + RawSadBits + CostBits;
+  localparam int unsigned ResultDepth = 2 * PusLane;
+  localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
+  localparam int unsigned ScaledBits = 2 * QmvBits;
+  localparam logic [5:0] MaxQp = 6'(NumQp - 1);
+  localparam logic signed [ImvBits-1:0] PredMax = {1'b0, {(ImvBits - 1) {1'b1}}};
+  localparam logic signed [ImvBits-1:0] PredMin = {1'b1, {(ImvBits - 1) {1'b0}}};
+
+  typedef enum logic [1:0] {
+    StartIdle,
+    StartUnits,
+    StartLast,
+    StartReady
+  } start_state_e;
+
+  typedef struct packed {
+    imv_t                  mv;
+    logic [RawSadBits-1:0] sad;
+    logic [CostBits-1:0]   cost;
+  } result_word_t;
+
+  // Quarter-sample predictor to the integer start base, (p + 2) >>> 2. It is formed wider than the
+  // predictor because the largest temporal predictor (2047) would otherwise wrap.
+  function automatic imv_t to_integer(imv_t value);
+    imv_t result;
+    result.x = ImvBits'((int'(value.x) + 2) >>> 2);
+    result.y = ImvBits'((int'(value.y) + 2) >>> 2);
+    return result;
+  endfunction
+
+  // Temporal scaling, (v * f + 128) >>> 8 clamped to the predictor range
+  function automatic logic signed [ImvBits-1:0] scale_round(logic signed [ScaledBits-1:0] product);
+    logic signed [ScaledBits-1:0] rounded;
+    rounded = (product + 128) >>> 8;
+    if (rounded > ScaledBits'(PredMax)) return PredMax;
+    if (rounded < ScaledBits'(PredMin)) return PredMin;
+    return rounded[ImvBits-1:0];
+  endfunction
+
+  // Job-wide state
+  logic [   CountBits-1:0]                 started_q;
+  logic [   CountBits-1:0]                 lines_done_q;
+  logic [MaxBlockCols-1:0]                 line_valid_q;
+  logic [             1:0][MaxCtuCols-1:0] marked_q;
+  logic [   CountBits-1:0]                 marks_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_done_q <= '0;
+      line_valid_q <= '0;
+      marked_q <= '0;
+      marks_seen_q <= '0;
+    end else if (job_start_i) begin
+      lines_done_q <= '0;
+      line_valid_q <= '0;
+      marked_q <= '0;
+      marks_seen_q <= '0;
+    end else begin
+      if (line_done_i) lines_done_q <= lines_done_q + 1'b1;
+      if (line_valid_i) line_valid_q[line_i.block_col[7:0]] <= line_i.valid[Lane];
+      if (mark_valid_i) begin
+        marked_q[mark_i.ctu_y[0]][mark_i.ctu_x] <= mark_i.marked;
+        marks_seen_q <= marks_seen_q + 1'b1;
+      end
+    end
+  end
+
+  // Line buffer of the lane
+  logic                     line_rd_en;
+  logic [              7:0] line_rd_addr;
+  logic [LineEntryBits-1:0] line_rd_data;
+
+  tme_ram_1r1w #(
+      .Depth(MaxBlockCols),
+      .Width(LineEntryBits)
+  ) u_line (
+      .clk_i    (clk_i),
+      .wr_en_i  (line_valid_i),
+      .wr_addr_i(line_i.block_col[7:0]),
+      .wr_data_i({line_i.mv_y[Lane][ImvBits-1:0], line_i.mv_x[Lane][ImvBits-1:0]}),
+      .rd_en_i  (line_rd_en),
+      .rd_addr_i(line_rd_addr),
+      .rd_data_o(line_rd_data)
+  );
+
+  // Start: wait for the row above, then one unit per cycle
+  start_state_e                  start_state_q;
+  unit_e                         start_unit_q;
+  logic                          active_q;
+  logic                          line_wait;
+  logic                          start_take;
+  logic                          start_fire;
+  logic         [           5:0] ctu_x;
+  logic         [           5:0] ctu_y;
+  logic                          right_exists;
+  logic         [   ImvBits-1:0] above_col;
+  logic         [   ImvBits-1:0] block_x;
+  logic         [   ImvBits-1:0] block_y;
+  logic                          qx;
+  logic                          qy;
+  logic                          above_ok;
+  logic                          temporal_ok;
+  temporal_t                     temporal_entry;
+  logic                          left_ok_q;
+  imv_t         [           2:0] left_q;
+  logic                          tracker_clear;
+
+  logic                          pred_valid_q;
+  unit_e                         pred_unit_q;
+  logic                          pred_above_q;
+  logic                          pred_temporal_q;
+  logic signed  [ScaledBits-1:0] pred_product_x_q;
+  logic signed  [ScaledBits-1:0] pred_product_y_q;
+
+  imv_t         [  NumUnits-1:0] mvp_q;
+  logic         [           5:0] qp_q;
+  logic         [LambdaBits-1:0] lambda_q;
+
+  assign ctu_x = fetch_i.token.ctu_x;
+  assign ctu_y = fetch_i.token.ctu_y;
+  assign right_exists = 7'(ctu_x) + 7'd1 < job_i.ctu_cols;
+
+  // Search of (x, y) waits for the line-buffer writes of (x, y-1) and (x+1, y-1)
+  always_comb begin
+    logic [CountBits-1:0] need;
+    need = started_q + (right_exists ? CountBits'(2) : CountBits'(1));
+    line_wait = ctu_y != '0 && lines_done_q + CountBits'(job_i.ctu_cols) < need;
+  end
+
+  assign start_take = start_state_q == StartIdle && start_valid_i && !active_q && !line_wait;
+  assign start_ready_o = start_state_q == StartReady;
+  assign start_fire = start_ready_o && start_valid_i;
+  assign tracker_clear = start_fire;
+
+  // Above column and temporal block of the unit being formed
+  always_comb begin
+    qx = start_unit_q == UnitQ1 || start_unit_q == UnitQ3;
+    qy = start_unit_q == UnitQ2 || start_unit_q == UnitQ3;
+    if (start_unit_q == UnitD) begin
+      above_col = {4'b0, ctu_x, 2'b00} + (right_exists ? ImvBits'(4) : ImvBits'(3));
+      block_x   = {4'b0, ctu_x, 2'b00} + ImvBits'(2);
+      block_y   = {4'b0, ctu_y, 2'b00} + ImvBits'(2);
+    end else begin
+      above_col = {4'b0, ctu_x, 2'b00} + {10'b0, qx, 1'b1};
+      block_x   = above_col;
+      block_y   = {4'b0, ctu_y, 2'b00} + {10'b0, qy, 1'b1};
+    end
+    temporal_entry = fetch_i.temporal[start_unit_q];
+    above_ok = ctu_y != '0 && above_col < ImvBits'(job_i.block_cols) &&
+        line_valid_q[above_col[7:0]];
+    temporal_ok = job_i.temporal && temporal_entry.valid[Lane] &&
+        block_x < ImvBits'(job_i.block_cols) && block_y < ImvBits'(job_i.block_rows);
+  end
+
+  assign line_rd_en   = start_state_q == StartUnits;
+  assign line_rd_addr = above_col[7:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_state_q <= StartIdle;
+      start_unit_q <= UnitD;
+      active_q <= 1'b0;
+      started_q <= '0;
+      lambda_qp_o <= '0;
+    end else if (job_start_i || abort_i) begin
+      start_state_q <= StartIdle;
+      start_unit_q <= UnitD;
+      active_q <= 1'b0;
+      if (job_start_i) started_q <= '0;
+    end else begin
+      case (start_state_q)
+        StartIdle:
+        if (start_take) begin
+          start_state_q <= StartUnits;
+          start_unit_q  <= UnitD;
+          lambda_qp_o   <= (fetch_i.qp > MaxQp) ? MaxQp : fetch_i.qp;
+        end
+        StartUnits: begin
+          if (start_unit_q == UnitQ3) start_state_q <= StartLast;
+          else start_unit_q <= unit_e'(start_unit_q + 1'b1);
+        end
+        StartLast: start_state_q <= StartReady;
+        StartReady:
+        if (start_fire) begin
+          start_state_q <= StartIdle;
+          active_q <= 1'b1;
+          started_q <= started_q + 1'b1;
+        end
+        default:   start_state_q <= StartIdle;
+      endcase
+      if (end_ready_o) active_q <= 1'b0;
+    end
+  end
+
+  // Left predictors come from the trackers, which still hold the left CTU's results
+  always_ff @(posedge clk_i) begin
+    if (start_take) begin
+      left_ok_q <= ctu_x != '0 && !marked_q[ctu_y[0]][ctu_x-1'b1];
+      left_q[0] <= '{x: prior_o[UnitD].x <<< 2, y: prior_o[UnitD].y <<< 2};
+      left_q[1] <= '{x: prior_o[UnitQ1].x <<< 2, y: prior_o[UnitQ1].y <<< 2};
+      left_q[2] <= '{x: prior_o[UnitQ3].x <<< 2, y: prior_o[UnitQ3].y <<< 2};
+      qp_q <= (fetch_i.qp > MaxQp) ? MaxQp : fetch_i.qp;
+    end
+    if (start_state_q == StartUnits && start_unit_q == UnitQ0) lambda_q <= lambda_i;
+  end
+
+  // Unit stage: line-buffer read and temporal products
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_valid_q <= 1'b0;
+    else pred_valid_q <= start_state_q == StartUnits && !abort_i && !job_start_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_state_q == StartUnits) begin
+      logic signed [QmvBits-1:0] factor;
+      factor = job_i.tscale[Lane];
+      pred_unit_q <= start_unit_q;
+      pred_above_q <= above_ok;
+      pred_temporal_q <= temporal_ok;
+      pred_product_x_q <= temporal_entry.mv[Lane].x * factor;
+      pred_product_y_q <= temporal_entry.mv[Lane].y * factor;
+    end
+  end
+
+  // Choice stage: MVP, spatial and temporal predictors of the unit
+  always_ff @(posedge clk_i) begin
+    if (pred_valid_q) begin
+      imv_t left;
+      imv_t above;
+      imv_t temporal;
+      logic left_ok;
+      case (pred_unit_q)
+        UnitD: left = left_q[0];
+        UnitQ0, UnitQ1: left = left_q[1];
+        default: left = left_q[2];
+      endcase
+      left_ok = left_ok_q;
+      above = '{x: line_rd_data[ImvBits-1:0], y: line_rd_data[LineEntryBits-1:ImvBits]};
+      temporal = '{x: scale_round(pred_product_x_q), y: scale_round(pred_product_y_q)};
+      if (!pred_temporal_q) temporal = '0;
+      if (left_ok) begin
+        mvp_q[pred_unit_q] <= left;
+        start_o[pred_unit_q].spatial <= to_integer(left);
+      end else if (pred_above_q) begin
+        mvp_q[pred_unit_q] <= above;
+        start_o[pred_unit_q].spatial <= to_integer(above);
+      end else begin
+        mvp_q[pred_unit_q] <= temporal;
+        start_o[pred_unit_q].spatial <= '0;
+      end
+      start_o[pred_unit_q].temporal <= to_integer(temporal);
+      start_o[pred_unit_q].mvp <= to_integer(left_ok ? left : pred_above_q ? above : temporal);
+    end
+  end
+
+  always_comb begin
+    info_o = '0;
+    info_o.qp = qp_q;
+    info_o.lambda = lambda_q;
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      info_o.mvp[unit].x = QmvBits'(mvp_q[unit].x);
+      info_o.mvp[unit].y = QmvBits'(mvp_q[unit].y);
+    end
+  end
+
+  // Costs and trackers
+  logic                   track_busy;
+  unit_e                  copy_unit_q;
+  logic  [ IndexBits-1:0] copy_index_q;
+  imv_t                   copy_mv;
+  logic  [RawSadBits-1:0] copy_sad;
+  logic  [  CostBits-1:0] copy_cost;
+
+  tme_mvp_track #(
+      .Cfg(Cfg)
+  ) u_track (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (tracker_clear),
+      .lambda_i     (lambda_q),
+      .mvp_i        (mvp_q),
+      .cand_valid_i (pu_valid_i && active_q),
+      .cand_tag_i   (pu_tag_i),
+      .cand_sad_i   (pu_sad_i),
+      .track_valid_o(track_valid_o),
+      .track_unit_o (track_unit_o),
+      .prior_o      (prior_o),
+      .read_unit_i  (copy_unit_q),
+      .read_index_i (copy_index_q),
+      .read_mv_o    (copy_mv),
+      .read_sad_o   (copy_sad),
+      .read_cost_o  (copy_cost),
+      .busy_o       (track_busy)
+  );
+
+  // Result copy into the free half of the result RAM, one PU per cycle
+  logic                              copying_q;
+  logic                              copy_last;
+  logic         [ResultAddrBits-1:0] copy_addr_q;
+  logic                              write_en_q;
+  logic                              write_last_q;
+  logic         [ResultAddrBits-1:0] write_addr_q;
+  result_word_t                      write_data_q;
+  logic                              write_half_q;
+  logic                              read_half_q;
+  logic         [               1:0] full_halves_q;
+  logic                              copy_start;
+
+  assign copy_start = end_valid_i && active_q && !copying_q && !write_en_q &&
+      full_halves_q != 2'd2 && !track_busy;
+  assign copy_last = copy_unit_q == UnitQ3 && copy_index_q == IndexBits'(Pus - 1);
+  assign end_ready_o = write_en_q && write_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copying_q <= 1'b0;
+      copy_unit_q <= UnitD;
+      copy_index_q <= '0;
+      copy_addr_q <= '0;
+      write_en_q <= 1'b0;
+      write_last_q <= 1'b0;
+      write_addr_q <= '0;
+      write_half_q <= 1'b0;
+      read_half_q <= 1'b0;
+      full_halves_q <= '0;
+    end else if (job_start_i || abort_i) begin
+      copying_q <= 1'b0;
+      write_en_q <= 1'b0;
+      write_last_q <= 1'b0;
+      if (job_start_i) begin
+        write_half_q  <= 1'b0;
+        read_half_q   <= 1'b0;
+        full_halves_q <= '0;
+      end
+    end else begin
+      write_en_q   <= copying_q;
+      write_last_q <= copying_q && copy_last;
+      write_addr_q <= copy_addr_q;
+      if (copy_start) begin
+        copying_q <= 1'b1;
+        copy_unit_q <= UnitD;
+        copy_index_q <= '0;
+        copy_addr_q <= write_half_q ? ResultAddrBits'(PusLane) : '0;
+      end else if (copying_q) begin
+        copy_addr_q <= copy_addr_q + 1'b1;
+        if (copy_last) begin
+          copying_q <= 1'b0;
+        end else if ((copy_unit_q == UnitD && copy_index_q == IndexBits'(PusD - 1)) ||
+                     copy_index_q == IndexBits'(Pus - 1)) begin
+          copy_unit_q  <= unit_e'(copy_unit_q + 1'b1);
+          copy_index_q <= '0;
+        end else begin
+          copy_index_q <= copy_index_q + 1'b1;
+        end
+      end
+      if (end_ready_o) write_half_q <= !write_half_q;
+      if (res_release_i) read_half_q <= !read_half_q;
+      if (end_ready_o && !res_release_i) full_halves_q <= full_halves_q + 1'b1;
+      else if (res_release_i && !end_ready_o) full_halves_q <= full_halves_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copying_q) write_data_q <= '{mv: copy_mv, sad: copy_sad, cost: copy_cost};
+  end
+
+  // Result read port of the output stage
+  logic                              result_rd_en;
+  logic         [ResultAddrBits-1:0] result_rd_addr;
+  result_word_t                      result_rd_data;
+  logic                              result_d_q;
+
+  assign result_rd_en   = full_halves_q != '0;
+  assign result_rd_addr = ResultAddrBits'(32'(res_addr_i) + (read_half_q ? PusLane : 0));
+
+  tme_ram_1r1w #(
+      .Depth(ResultDepth),
+      .Width(ResultBits)
+  ) u_results (
+      .clk_i    (clk_i),
+      .wr_en_i  (write_en_q),
+      .wr_addr_i(write_addr_q),
+      .wr_data_i(write_data_q),
+      .rd_en_i  (result_rd_en),
+      .rd_addr_i(result_rd_addr),
+      .rd_data_o(result_rd_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) result_d_q <= 1'b0;
+    else result_d_q <= res_addr_i < PuIndexBits'(PusD);
+  end
+
+  always_comb begin
+    res_o = '0;
+    res_o.mv.x = QmvBits'(result_rd_data.mv.x) <<< 2;
+    res_o.mv.y = QmvBits'(result_rd_data.mv.y) <<< 2;
+    res_o.sad = SadBits'(result_rd_data.sad) << (result_d_q ? 5 : 3);
+    res_o.cost = result_rd_data.cost;
+  end
+
+  // Job fields and mark flags used by other units
+  logic unused_inputs;
+  assign unused_inputs = ^{job_i, mark_i};
+
+  // Checks
+  a_start_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_state_q != StartIdle && !abort_i && !job_start_i |-> start_valid_i)
+  else $error("tme_mvp lane %0d: start request dropped while predictors were formed", Lane);
+
+  a_left_mark_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_take && ctu_x != '0 |-> marks_seen_q >= started_q)
+  else $error("tme_mvp lane %0d: left CTU's mark not settled at the start", Lane);
+
+  a_copy_after_tracking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copying_q |-> !pu_valid_i)
+  else $error("tme_mvp lane %0d: candidate arrived during the result copy", Lane);
+
+  a_copy_into_free_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_en_q |-> !(full_halves_q != '0 && write_half_q == read_half_q))
+  else $error("tme_mvp lane %0d: result copy into a half that is still read", Lane);
+
+  a_release_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_release_i |-> full_halves_q != '0)
+  else $error("tme_mvp lane %0d: release with no result held", Lane);
+
+  a_line_read_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_rd_en && line_valid_i |-> line_i.block_col[7:0] != line_rd_addr)
+  else $error("tme_mvp lane %0d: line-buffer write meets the predictor read", Lane);
+
+endmodule
