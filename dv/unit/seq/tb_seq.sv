@@ -27,7 +27,7 @@ module tb_seq #(
   } track_t;
 
   logic                        clk;
-  logic                        rst_n;
+  logic                        rst_n = 1'b1;
   job_t                        job;
   logic                        job_start;
   logic                        abort;
@@ -80,8 +80,12 @@ module tb_seq #(
       .done_o       (done)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  // The clock starts once the reset has been asserted
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = !clk;
+  end
 
   // Bench state
   int          cycle;
@@ -458,7 +462,7 @@ module tb_seq #(
 
   // Test sequence
   initial begin
-    rst_n = 1'b0;
+    #1 rst_n = 1'b0;
     job = '0;
     job_start = 1'b0;
     abort = 1'b0;
