@@ -235,48 +235,37 @@ module tme_seq_walk
   end
 
   // Snake walk
-  logic           walk_loaded_q;
-  row_t           walk_row_q;
-  coord_t         walk_x_q;
-  logic           walk_at_end;
-  logic           walk_next_in_row;
-  logic           cand_load;
-  logic           cand_emit;
-  coord_t         emit_x;
-  coord_t         emit_y;
-  pass_id_t       emit_id;
-  logic           emit_first;
-  logic           emit_gap;
-  logic     [8:0] emit_skip;
-  coord_t         lattice_step;
+  logic     walk_loaded_q;
+  row_t     walk_row_q;
+  coord_t   walk_x_q;
+  logic     walk_at_end;
+  logic     walk_next_in_row;
+  logic     point_load;
+  logic     point_emit;
+  coord_t   emit_x;
+  coord_t   emit_y;
+  pass_id_t emit_id;
+  logic     emit_first;
+  coord_t   lattice_step;
 
   assign lattice_step = walk_row_q.id.fine ? coord_t'(1) : coord_t'(2);
   assign walk_at_end = walk_row_q.forward ? (walk_x_q == walk_row_q.right) :
       (walk_x_q == walk_row_q.left);
   assign walk_next_in_row = walk_loaded_q && !walk_at_end;
-  assign cand_load = !cand_valid_o || cand_ready_i;
-  assign walk_row_take = cand_load && !walk_next_in_row && clip_valid_q;
-  assign cand_emit = cand_load && (walk_next_in_row || clip_valid_q);
+  assign walk_row_take = point_load && !walk_next_in_row && clip_valid_q;
+  assign point_emit = point_load && (walk_next_in_row || clip_valid_q);
 
   always_comb begin
-    coord_t row_x;
-    coord_t distance;
-    row_x = clip_row_q.forward ? clip_row_q.left : clip_row_q.right;
-    distance = row_x - walk_x_q;
-    if (distance[CoordBits-1]) distance = -distance;
     if (walk_next_in_row) begin
       emit_x = walk_row_q.forward ? walk_x_q + lattice_step : walk_x_q - lattice_step;
       emit_y = walk_row_q.y;
       emit_id = walk_row_q.id;
       emit_first = 1'b0;
-      emit_skip = '0;
     end else begin
-      emit_x = row_x;
+      emit_x = clip_row_q.forward ? clip_row_q.left : clip_row_q.right;
       emit_y = clip_row_q.y;
       emit_id = clip_row_q.id;
       emit_first = clip_row_q.first;
-      // A new row lies one lattice step down, whose half shift is covered by the evaluation
-      emit_skip = clip_row_q.first ? '0 : 9'((distance + 1'b1) >> 1);
     end
   end
 
@@ -294,45 +283,93 @@ module tme_seq_walk
     if (walk_row_take) begin
       walk_row_q <= clip_row_q;
     end
-    if (cand_emit) begin
+    if (point_emit) begin
       walk_x_q <= emit_x;
     end
   end
 
-  // Candidate with its counted cost
+  // Visited point with the one before it
+  logic     point_valid_q;
+  pass_id_t point_id_q;
+  coord_t   point_x_q;
+  coord_t   point_y_q;
+  coord_t   point_prev_x_q;
+  logic     point_first_q;
+  logic     point_new_row_q;
+  logic     cand_load;
+
+  assign cand_load  = !cand_valid_o || cand_ready_i;
+  assign point_load = !point_valid_q || cand_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      point_valid_q <= 1'b0;
+    end else if (point_load) begin
+      point_valid_q <= point_emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (point_emit) begin
+      point_id_q <= emit_id;
+      point_x_q <= emit_x;
+      point_y_q <= emit_y;
+      point_prev_x_q <= walk_x_q;
+      point_first_q <= emit_first;
+      point_new_row_q <= !walk_next_in_row;
+    end
+  end
+
+  // Candidate with its counted cost. A new row lies one lattice step down, whose half shift is
+  // covered by the evaluation, so only the sideways distance is charged.
+  logic [8:0] row_skip;
+  logic       point_gap;
+
+  always_comb begin
+    coord_t distance;
+    distance = point_x_q - point_prev_x_q;
+    if (distance[CoordBits-1]) distance = -distance;
+    row_skip = 9'((distance + 1'b1) >> 1);
+  end
+
+  assign point_gap = point_first_q && (point_id_q.unit == UnitD) && !point_id_q.drain;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_o <= 1'b0;
     end else if (flush_i) begin
       cand_valid_o <= 1'b0;
     end else if (cand_load) begin
-      cand_valid_o <= cand_emit;
+      cand_valid_o <= point_valid_q;
     end
   end
 
-  assign emit_gap = emit_first && (emit_id.unit == UnitD) && !emit_id.drain;
-
   always_ff @(posedge clk_i) begin
-    if (cand_emit) begin
+    if (point_valid_q && cand_load) begin
       cand_o.tag <= '{
-          unit: emit_id.unit,
-          mv: '{x: emit_x, y: emit_y},
-          step: emit_id.step,
-          drain: emit_id.drain
+          unit: point_id_q.unit,
+          mv: '{x: point_x_q, y: point_y_q},
+          step: point_id_q.step,
+          drain: point_id_q.drain
       };
-      cand_o.first <= emit_first;
-      if (emit_first) begin
-        cand_o.cost <= 9'(ReloadCycles + EvalCycles) + (emit_gap ? 9'(StepGapCycles) : 9'd0);
+      cand_o.first <= point_first_q;
+      if (point_first_q) begin
+        cand_o.cost <= 9'(ReloadCycles + EvalCycles) + (point_gap ? 9'(StepGapCycles) : 9'd0);
+      end else if (point_new_row_q) begin
+        cand_o.cost <= row_skip + 9'(EvalCycles);
       end else begin
-        cand_o.cost <= emit_skip + 9'(EvalCycles);
+        cand_o.cost <= 9'(EvalCycles);
       end
     end
   end
 
   logic unused_fields;
-  assign unused_fields = walk_row_q.first ^ emit_id.fine;
+  assign unused_fields = walk_row_q.first ^ point_id_q.fine;
 
-  assign busy_o = pass_valid_q || cut_valid_q || clip_valid_q || walk_next_in_row || cand_valid_o;
+  assign busy_o = pass_valid_q || cut_valid_q || clip_valid_q || walk_next_in_row ||
+      point_valid_q || cand_valid_o;
 
   // Checks
   a_pass_stable :
