@@ -75,6 +75,8 @@ module tme_out_rec
     logic [RecordBits-1:0] data;
   } beat_t;
 
+  // Table builders run only at elaboration, so they stay out of line coverage
+  // verilator coverage_off
   function automatic pu_geom_t geom_of(int unsigned p);
     pu_geom_t geom;
     int unsigned q;
@@ -147,6 +149,8 @@ module tme_out_rec
     end
     return table_out;
   endfunction
+
+  // verilator coverage_on
 
   // Tables are padded to a power of two so that no index passes their end
   localparam pu_geom_t [PuSlots-1:0] Geom = geom_table();

@@ -94,10 +94,11 @@ module tme_regs
   // verilator lint_off UNUSEDSIGNAL
   // The derived counts have no register word
   function automatic logic [31:0] job_word(job_t job, logic [4:0] word_index);
+    logic [31:0] value;
     case (word_index)
-      5'd0: return {3'b0, job.height, 3'b0, job.width};
+      5'd0: value = {3'b0, job.height, 3'b0, job.width};
       5'd1:
-      return {
+      value = {
         job.tag,
         4'b0,
         job.program_index,
@@ -109,23 +110,24 @@ module tme_regs
         job.num_refs,
         job.bit10
       };
-      5'd2: return {8'b0, job.range_y, 8'b0, job.range_x};
-      5'd3: return {12'b0, job.budget};
-      5'd4: return job.src_base;
-      5'd5: return job.src_stride;
-      5'd6: return job.ref_base[0];
-      5'd7: return job.ref_stride[0];
-      5'd8: return job.ref_base[1];
-      5'd9: return job.ref_stride[1];
-      5'd10: return job.qp_base;
-      5'd11: return job.qp_stride;
-      5'd12: return job.fin_base;
-      5'd13: return job.fin_stride;
-      5'd14: return job.fout_base;
-      5'd15: return job.fout_stride;
-      5'd16: return {job.tscale[1], job.tscale[0]};
-      default: return '0;
+      5'd2: value = {8'b0, job.range_y, 8'b0, job.range_x};
+      5'd3: value = {12'b0, job.budget};
+      5'd4: value = job.src_base;
+      5'd5: value = job.src_stride;
+      5'd6: value = job.ref_base[0];
+      5'd7: value = job.ref_stride[0];
+      5'd8: value = job.ref_base[1];
+      5'd9: value = job.ref_stride[1];
+      5'd10: value = job.qp_base;
+      5'd11: value = job.qp_stride;
+      5'd12: value = job.fin_base;
+      5'd13: value = job.fin_stride;
+      5'd14: value = job.fout_base;
+      5'd15: value = job.fout_stride;
+      5'd16: value = {job.tscale[1], job.tscale[0]};
+      default: value = '0;
     endcase
+    return value;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -713,8 +713,8 @@ module tb_out #(
         tag, width, height, ctus, refs, marked_count, wr_err_count, cycle);
   endtask
 
-  // Abort at a random point, at the first offer of a record, or between the issue of a record's
-  // first beat and its offer, then check what was sent
+  // Abort at a random point, at the first offer of a record, between the issue of a record's
+  // first beat and its offer, or while the stage gathers results, then check what was sent
   task automatic run_aborted_job(input int tag, input int mode);
     int delay;
     start_job(tag);
@@ -732,6 +732,7 @@ module tb_out #(
           if (mode == 0 && waited >= delay) break;
           if (mode == 1 && waited >= delay && rec_req.tvalid && !offering && partial.size() == 0)
             break;
+          if (mode == 3 && waited >= delay && int'(dut.state_q) inside {1, 2}) break;
           if (mode == 2 && waited >= delay && dut.u_rec.credits_used_q != '0 &&
               !rec_req.tvalid && !offering && partial.size() == 0)
             break;
@@ -814,12 +815,12 @@ module tb_out #(
       end
       "abort": begin
         b_delay_min = 1;
-        for (int n = 0; n < 6; n++) begin
+        for (int n = 0; n < 8; n++) begin
           ready_pct = $urandom_range(20, 100);
           aw_ready_pct = $urandom_range(20, 100);
           w_ready_pct = $urandom_range(20, 100);
           b_delay_max = $urandom_range(1, 200);
-          run_aborted_job(10 + 2 * n, n % 3);
+          run_aborted_job(10 + 2 * n, n % 4);
           run_full_job(11 + 2 * n);
         end
       end
