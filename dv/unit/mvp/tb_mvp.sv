@@ -1,8 +1,4 @@
-// Predictor and tracker unit bench
-//
-// The bench plays the sequencer, the SAD tree, the register file and the output stage around one
-// tme_mvp. Predictors, MVPs, lambda, the line-buffer wait and every PU result are checked against
-// a model written here from the specification.
+// Predictor and tracker unit bench, checked against a model of the specification
 module tb_mvp #(
     parameter tme_pkg::tme_cfg_t Cfg  = tme_pkg::TmeCfgSmall,
     parameter int unsigned       Lane = 0

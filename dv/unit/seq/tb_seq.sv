@@ -1,8 +1,4 @@
-// Sequencer unit bench
-//
-// Random legal programs run over small pictures. Predictors, the prior best and the tracking
-// feedback come from bench models, and the command stream is checked against the sequencer model
-// by replaying every reload and shift into an array position.
+// Sequencer unit bench: random programs checked command by command against the model
 module tb_seq #(
     parameter tme_pkg::tme_cfg_t Cfg = tme_pkg::TmeCfgSmall
 );
