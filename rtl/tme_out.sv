@@ -136,8 +136,8 @@ module tme_out
       row_raster_q <= '0;
     end else begin
       if (job_start_i) begin
-        in_job_q <= 1'b1;
-        abort_seen_q <= 1'b0;
+        in_job_q <= !abort_i;
+        abort_seen_q <= abort_i;
         row_addr_q <= job_i.fout_base;
         row_raster_q <= '0;
       end else begin

@@ -272,6 +272,7 @@ module tme_regs
   logic abort_refused;
   logic abort_hit;
   logic abort_miss;
+  logic abort_late_q;
 
   logic unused_req;
   assign unused_req = ^{apb_req_i.pprot, apb_req_i.pstrb};
@@ -577,10 +578,12 @@ module tme_regs
       running_q <= 1'b0;
       draining_q <= 1'b0;
       job_start_q <= 1'b0;
+      abort_late_q <= 1'b0;
       job_q <= '0;
       program_q <= '0;
     end else begin
-      job_start_q <= start_job;
+      job_start_q  <= start_job;
+      abort_late_q <= abort_hit && job_start_q;
       if (start_job) begin
         running_q <= 1'b1;
         job_q <= cand_q;
@@ -597,7 +600,8 @@ module tme_regs
   assign job_o = job_q;
   assign program_o = program_q;
   assign job_start_o = job_start_q;
-  assign abort_o = abort_hit;
+  // An abort that meets the start pulse is passed on a cycle later, so that no unit sees both
+  assign abort_o = (abort_hit && !job_start_q) || abort_late_q;
   assign busy_o = running_q;
 
   // Job reports
@@ -680,7 +684,8 @@ module tme_regs
   else $error("tme_regs: job start while not busy");
 
   a_abort_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |-> running_q && !draining_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   abort_o |-> running_q && (draining_q == abort_late_q))
   else $error("tme_regs: abort with no running job");
 
   a_drain_running :

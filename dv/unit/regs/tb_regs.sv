@@ -107,6 +107,8 @@ module tb_regs #(
   longint cycle = 0;
   int starts = 0;
   int aborts = 0;
+  longint start_cycle = -1;
+  longint abort_seen_cycle = -1;
   logic [15:0] start_tags[$];
   logic [31:0] stage_model[StageWords];
   logic [31:0] step_model[256];
@@ -118,7 +120,12 @@ module tb_regs #(
       starts <= starts + 1;
       start_tags.push_back(job.tag);
     end
-    if (rst_n && abort) aborts <= aborts + 1;
+    if (rst_n && job_start) start_cycle <= cycle;
+    if (rst_n && abort) begin
+      aborts <= aborts + 1;
+      abort_seen_cycle <= cycle;
+      check(!job_start, "abort in the cycle of a job start");
+    end
   end
 
   task automatic check(input bit ok, input string what);
@@ -989,6 +996,38 @@ module tb_regs #(
     expect_reg(RegDoneInfo, 32'h0000_01F5);
     read_reg(RegIntStatus, data);
     check(data[IntDone] && data[IntAbortDone], "done and abort-done after the meeting");
+    expect_reg(RegStatus, 32'h0);
+    clear_int();
+
+    // Abort with the tag of a job in the cycle in which it starts
+    valid_job(words, 502, 0);
+    write_stage(words);
+    aborts_before = aborts;
+    write_reg(RegPush, 32'h0, 1'b0);
+    @(negedge clk iff dut.decide);
+    req.psel = 1'b1;
+    req.penable = 1'b0;
+    req.paddr = RegAbort;
+    req.pwrite = 1'b1;
+    req.pwdata = 32'h0000_01F6;
+    @(negedge clk);
+    req.penable = 1'b1;
+    check(job_start, "job start not in the access cycle");
+    @(posedge clk);
+    check(rsp.pready && !rsp.pslverr, "abort at the job start refused");
+    req.psel <= 1'b0;
+    req.penable <= 1'b0;
+    wait_cycles(3);
+    check(aborts == aborts_before + 1 && abort_seen_cycle == start_cycle + 1, $sformatf(
+          "abort at the job start: %0d aborts, start at %0d, abort at %0d",
+          aborts - aborts_before,
+          start_cycle,
+          abort_seen_cycle
+          ));
+    read_reg(RegStatus, data);
+    check(data[0] && data[1], "no drain after an abort at the job start");
+    pulse(abort_done);
+    expect_reg(RegAbortInfo, 32'h0001_01F6);
     expect_reg(RegStatus, 32'h0);
     clear_int();
   endtask
