@@ -8,4 +8,5 @@ MACRO_NAMES := $(basename $(notdir $(filter %/fakeram7_% %/fakeregfile_%,$(MACRO
 ELAB = gatesyn lint --rules chip --no-latches \
   $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES))
 SIM_TEST := tools/sim.sh
+SIM_BUILD := tools/sim_build.sh
 SYNTH = gatesyn tools/synth.tcl
