@@ -1,0 +1,445 @@
+// Tealby-ME top level
+//
+// The top joins the fetch stage (tme_rd, tme_win), one search lane per
+// reference (tme_hv, tme_sad, tme_seq, tme_mvp) and the output stage (tme_out)
+// through small token FIFOs, and merges the read and write channels into one
+// AXI4 master. A fetched CTU is forked to every enabled lane and joined again
+// when all of them have finished its search, so records keep raster order.
+module tme_top
+  import tme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    parameter type apb_req_t = tme_pkg::apb_req_t,
+    parameter type apb_rsp_t = tme_pkg::apb_rsp_t,
+    parameter type axi_req_t = tme_pkg::axi128_req_t,
+    parameter type axi_rsp_t = tme_pkg::axi128_rsp_t,
+    parameter type rec_req_t = tme_pkg::rec_req_t,
+    parameter type rec_rsp_t = tme_pkg::rec_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+    output rec_req_t rec_req_o,
+    input  rec_rsp_t rec_rsp_i,
+    output logic     irq_o
+);
+
+  localparam int unsigned Lanes = Cfg.Lanes;
+  localparam int unsigned DataBits = Cfg.AxiDataBits;
+  localparam int unsigned Streams = 4;
+  localparam int unsigned TokenDepth = 2;
+
+  typedef struct packed {
+    ctu_token_t               token;
+    search_info_t [Lanes-1:0] info;
+  } searched_t;
+
+  // Job control
+  job_t                                                     job;
+  program_t                                                 job_program;
+  logic                                                     job_start;
+  logic                                                     abort;
+  logic                                                     busy;
+  logic                                                     job_end;
+  logic                                                     abort_done;
+  logic                                                     marked_record;
+  logic                                                     write_error;
+  logic         [               Lanes-1:0][            5:0] lambda_qp;
+  logic         [               Lanes-1:0][ LambdaBits-1:0] lambda;
+
+  // Fetch stage
+  logic         [             Streams-1:0]                  rd_req_valid;
+  logic         [             Streams-1:0]                  rd_req_ready;
+  rd_req_t      [             Streams-1:0]                  rd_req;
+  logic         [             Streams-1:0]                  rd_beat_valid;
+  rd_beat_t                                                 rd_beat;
+  logic                                                     rd_idle;
+  logic                                                     win_idle;
+  hv_beat_t                                                 hv_beat;
+  logic         [               Lanes-1:0]                  hv_beat_valid;
+  logic                                                     fetch_valid;
+  logic                                                     fetch_ready;
+  fetch_info_t                                              fetch;
+  logic                                                     mark_valid;
+  mark_t                                                    mark;
+  logic                                                     search_done;
+  logic                                                     window_done;
+
+  // Fork of fetched CTUs to the lanes
+  logic                                                     fetch_q_valid;
+  logic                                                     fetch_q_ready;
+  fetch_info_t                                              fetch_q;
+  logic         [               Lanes-1:0]                  lane_enabled;
+  logic         [               Lanes-1:0]                  lane_taken_q;
+  logic         [               Lanes-1:0]                  lane_fetch_valid;
+  logic         [               Lanes-1:0]                  lane_fetch_ready;
+
+  // Search lanes
+  logic         [               Lanes-1:0]                  done_valid;
+  logic         [               Lanes-1:0]                  done_ready;
+  search_info_t [               Lanes-1:0]                  done_info;
+  ctu_token_t   [               Lanes-1:0]                  done_token;
+  search_info_t [               Lanes-1:0]                  mvp_info;
+  logic         [               Lanes-1:0][PuIndexBits-1:0] res_addr;
+  pu_result_t   [               Lanes-1:0]                  res;
+  logic         [               Lanes-1:0]                  res_release;
+
+  // Output stage
+  logic                                                     searched_valid;
+  logic                                                     searched_ready;
+  searched_t                                                searched;
+  logic                                                     out_valid;
+  logic                                                     out_ready;
+  searched_t                                                out_ctu;
+  logic                                                     out_idle;
+  logic                                                     line_valid;
+  line_update_t                                             line;
+  logic                                                     line_done;
+  logic                                                     record_done;
+
+  // Queue levels, unused but kept for debug
+  logic         [$clog2(TokenDepth+1)-1:0]                  fetch_count;
+  logic         [$clog2(TokenDepth+1)-1:0]                  searched_count;
+
+  // Registers
+  tme_regs #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .irq_o       (irq_o),
+      .job_o       (job),
+      .job_start_o (job_start),
+      .abort_o     (abort),
+      .busy_o      (busy),
+      .program_o   (job_program),
+      .lambda_qp_i (lambda_qp),
+      .lambda_o    (lambda),
+      .job_end_i   (job_end),
+      .abort_done_i(abort_done),
+      .marked_i    (marked_record),
+      .wr_err_i    (write_error)
+  );
+
+  // Read engine
+  tme_rd #(
+      .Cfg(Cfg)
+  ) u_rd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (rd_req_valid),
+      .req_ready_o (rd_req_ready),
+      .req_i       (rd_req),
+      .beat_valid_o(rd_beat_valid),
+      .beat_o      (rd_beat),
+      .ar_o        (axi_req_o.ar),
+      .ar_valid_o  (axi_req_o.ar_valid),
+      .ar_ready_i  (axi_rsp_i.ar_ready),
+      .r_id_i      (axi_rsp_i.r.id),
+      .r_data_i    (axi_rsp_i.r.data[DataBits-1:0]),
+      .r_resp_i    (axi_rsp_i.r.resp),
+      .r_last_i    (axi_rsp_i.r.last),
+      .r_valid_i   (axi_rsp_i.r_valid),
+      .r_ready_o   (axi_req_o.r_ready),
+      .drop_i      (abort),
+      .idle_o      (rd_idle)
+  );
+
+  // Window, source and fetch control
+  tme_win #(
+      .Cfg(Cfg)
+  ) u_win (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_i          (job),
+      .job_start_i    (job_start),
+      .abort_i        (abort),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_req_o       (rd_req),
+      .rd_beat_valid_i(rd_beat_valid),
+      .rd_beat_i      (rd_beat),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_ready_i  (fetch_ready),
+      .fetch_o        (fetch),
+      .mark_valid_o   (mark_valid),
+      .mark_o         (mark),
+      .hv_beat_valid_o(hv_beat_valid),
+      .hv_beat_o      (hv_beat),
+      .search_done_i  (search_done),
+      .window_done_i  (window_done),
+      .idle_o         (win_idle)
+  );
+
+  tme_fifo #(
+      .T    (fetch_info_t),
+      .Depth(TokenDepth)
+  ) u_fetch_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fetch_valid),
+      .in_ready_o (fetch_ready),
+      .in_data_i  (fetch),
+      .out_valid_o(fetch_q_valid),
+      .out_ready_i(fetch_q_ready),
+      .out_data_o (fetch_q),
+      .count_o    (fetch_count)
+  );
+
+  // Fork to the enabled lanes
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_enabled[lane] = (lane < int'(job.num_refs));
+      lane_fetch_valid[lane] = fetch_q_valid && lane_enabled[lane] && !lane_taken_q[lane];
+    end
+  end
+
+  assign fetch_q_ready = fetch_q_valid &&
+      (&(lane_taken_q | (lane_fetch_valid & lane_fetch_ready) | ~lane_enabled));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_taken_q <= '0;
+    end else if (job_start || abort || fetch_q_ready) begin
+      lane_taken_q <= '0;
+    end else begin
+      lane_taken_q <= lane_taken_q | (lane_fetch_valid & lane_fetch_ready);
+    end
+  end
+
+  // Search lanes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    arr_cmd_t                                                           cmd;
+    logic                                                               cmd_valid;
+    logic                                                               cmd_ready;
+    logic                                                               sad_valid;
+    logic        [                  1:0]                                sad_pass;
+    cand_tag_t                                                          sad_tag;
+    logic        [       Cfg.SadDim-1:0][Cfg.SadDim-1:0][TruncBits-1:0] sad_ref;
+    logic        [       Cfg.SadDim-1:0][Cfg.SadDim-1:0][TruncBits-1:0] sad_src;
+    logic                                                               pu_valid;
+    cand_tag_t                                                          pu_tag;
+    logic        [Cfg.PusPerQuarter-1:0][RawSadBits-1:0]                pu_sad;
+    logic                                                               start_valid;
+    logic                                                               start_ready;
+    unit_start_t [         NumUnits-1:0]                                start;
+    imv_t        [         NumUnits-1:0]                                prior;
+    logic                                                               track_valid;
+    unit_e                                                              track_unit;
+    logic                                                               end_valid;
+    logic                                                               end_ready;
+
+    tme_hv #(
+        .Cfg (Cfg),
+        .Lane(lane)
+    ) u_hv (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .job_i       (job),
+        .job_start_i (job_start),
+        .abort_i     (abort),
+        .beat_valid_i(hv_beat_valid[lane]),
+        .beat_i      (hv_beat),
+        .cmd_valid_i (cmd_valid),
+        .cmd_ready_o (cmd_ready),
+        .cmd_i       (cmd),
+        .sad_valid_o (sad_valid),
+        .sad_pass_o  (sad_pass),
+        .sad_tag_o   (sad_tag),
+        .sad_ref_o   (sad_ref),
+        .sad_src_o   (sad_src)
+    );
+
+    tme_sad #(
+        .Cfg(Cfg)
+    ) u_sad (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .sad_valid_i(sad_valid),
+        .sad_pass_i (sad_pass),
+        .sad_tag_i  (sad_tag),
+        .sad_ref_i  (sad_ref),
+        .sad_src_i  (sad_src),
+        .pu_valid_o (pu_valid),
+        .pu_tag_o   (pu_tag),
+        .pu_sad_o   (pu_sad)
+    );
+
+    tme_seq #(
+        .Cfg(Cfg)
+    ) u_seq (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .job_i        (job),
+        .job_start_i  (job_start),
+        .abort_i      (abort),
+        .program_i    (job_program),
+        .fetch_valid_i(lane_fetch_valid[lane]),
+        .fetch_ready_o(lane_fetch_ready[lane]),
+        .fetch_i      (fetch_q),
+        .start_valid_o(start_valid),
+        .start_i      (start),
+        .start_ready_i(start_ready),
+        .prior_i      (prior),
+        .track_valid_i(track_valid),
+        .track_unit_i (track_unit),
+        .end_valid_o  (end_valid),
+        .end_ready_i  (end_ready),
+        .cmd_valid_o  (cmd_valid),
+        .cmd_ready_i  (cmd_ready),
+        .cmd_o        (cmd),
+        .done_valid_o (done_valid[lane]),
+        .done_ready_i (done_ready[lane]),
+        .done_token_o (done_token[lane]),
+        .done_o       (done_info[lane])
+    );
+
+    tme_mvp #(
+        .Cfg (Cfg),
+        .Lane(lane)
+    ) u_mvp (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .job_i        (job),
+        .job_start_i  (job_start),
+        .abort_i      (abort),
+        .start_valid_i(start_valid),
+        .fetch_i      (fetch_q),
+        .start_o      (start),
+        .start_ready_o(start_ready),
+        .prior_o      (prior),
+        .track_valid_o(track_valid),
+        .track_unit_o (track_unit),
+        .end_valid_i  (end_valid),
+        .end_ready_o  (end_ready),
+        .pu_valid_i   (pu_valid),
+        .pu_tag_i     (pu_tag),
+        .pu_sad_i     (pu_sad),
+        .lambda_qp_o  (lambda_qp[lane]),
+        .lambda_i     (lambda[lane]),
+        .mark_valid_i (mark_valid),
+        .mark_i       (mark),
+        .line_valid_i (line_valid),
+        .line_i       (line),
+        .line_done_i  (line_done),
+        .info_o       (mvp_info[lane]),
+        .res_addr_i   (res_addr[lane]),
+        .res_o        (res[lane]),
+        .res_release_i(res_release[lane])
+    );
+  end
+
+  // Join of the lanes
+  always_comb begin
+    searched_valid = 1'b1;
+    searched.token = done_token[0];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_enabled[lane] && !done_valid[lane]) searched_valid = 1'b0;
+      searched.info[lane] = mvp_info[lane];
+      searched.info[lane].budget_stop = done_info[lane].budget_stop;
+      searched.info[lane].cycles = done_info[lane].cycles;
+      if (!lane_enabled[lane]) searched.info[lane] = '0;
+      done_ready[lane] = searched_valid && searched_ready && lane_enabled[lane];
+    end
+  end
+
+  assign search_done = searched_valid && searched_ready;
+
+  tme_fifo #(
+      .T    (searched_t),
+      .Depth(TokenDepth)
+  ) u_searched_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (searched_valid),
+      .in_ready_o (searched_ready),
+      .in_data_i  (searched),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_ctu),
+      .count_o    (searched_count)
+  );
+
+  // Output stage
+  tme_out #(
+      .Cfg      (Cfg),
+      .rec_req_t(rec_req_t),
+      .rec_rsp_t(rec_rsp_t)
+  ) u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (job),
+      .job_start_i  (job_start),
+      .abort_i      (abort),
+      .tok_valid_i  (out_valid),
+      .tok_ready_o  (out_ready),
+      .tok_i        (out_ctu.token),
+      .info_i       (out_ctu.info),
+      .mark_valid_i (mark_valid),
+      .mark_i       (mark),
+      .res_addr_o   (res_addr),
+      .res_i        (res),
+      .res_release_o(res_release),
+      .rec_req_o    (rec_req_o),
+      .rec_rsp_i    (rec_rsp_i),
+      .aw_o         (axi_req_o.aw),
+      .aw_valid_o   (axi_req_o.aw_valid),
+      .aw_ready_i   (axi_rsp_i.aw_ready),
+      .w_data_o     (axi_req_o.w.data[DataBits-1:0]),
+      .w_strb_o     (axi_req_o.w.strb[DataBits/8-1:0]),
+      .w_last_o     (axi_req_o.w.last),
+      .w_valid_o    (axi_req_o.w_valid),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .b_resp_i     (axi_rsp_i.b.resp),
+      .b_valid_i    (axi_rsp_i.b_valid),
+      .b_ready_o    (axi_req_o.b_ready),
+      .line_valid_o (line_valid),
+      .line_o       (line),
+      .line_done_o  (line_done),
+      .record_done_o(record_done),
+      .job_end_o    (job_end),
+      .marked_o     (marked_record),
+      .wr_err_o     (write_error),
+      .idle_o       (out_idle)
+  );
+
+  assign window_done = record_done;
+
+  // Unused status
+  logic unused_status;
+  assign unused_status = ^{busy, fetch_count, searched_count};
+
+  // Abort drain
+  logic abort_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_pending_q <= 1'b0;
+    end else if (abort) begin
+      abort_pending_q <= 1'b1;
+    end else if (abort_done) begin
+      abort_pending_q <= 1'b0;
+    end
+  end
+
+  assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle;
+
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q_ready |-> fetch_q_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   searched_valid && !searched_ready |=> searched_valid);
+
+  // Lanes finish the same CTU
+  for (genvar lane = 1; lane < Lanes; lane++) begin : g_lane_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        searched_valid && lane_enabled[lane] |-> done_token[lane] == done_token[0]);
+  end
+
+endmodule
