@@ -1,5 +1,3 @@
-rtl/tme_regs_check.sv
-rtl/tme_regs.sv
 dv/unit/regs/tb_regs.sv
 dv/unit/regs/tb_regs_small.sv
 dv/unit/regs/tb_regs_large.sv
