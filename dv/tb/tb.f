@@ -1,0 +1,13 @@
+// Top-level testbench and reference model; the runner adds the build's RTL list and define
+dv/model/tme_mem.c
+dv/model/tme_model.c
+dv/model/tme_search.c
+dv/model/tme_refine.c
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/tme_tb_pkg.sv
+dv/tb/tme_tb_check_pkg.sv
+dv/tb/tme_tb_apb.sv
+dv/tb/tme_tb_dram.sv
+dv/tb/tme_tb_sink.sv
+dv/tb/tb.sv

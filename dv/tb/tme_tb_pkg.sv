@@ -1,0 +1,666 @@
+// Testbench types, memory layout, content and the reference model's DPI
+package tme_tb_pkg;
+  import tme_pkg::*;
+
+  // Memory image shared with the reference model
+  import "DPI-C" function void tb_mem_init(int unsigned bytes);
+  import "DPI-C" function void tb_mem_write8(
+    int unsigned addr,
+    int unsigned value
+  );
+  import "DPI-C" function int unsigned tb_mem_read8(int unsigned addr);
+  import "DPI-C" function void tb_mem_write64(
+    int unsigned addr,
+    longint unsigned value
+  );
+  import "DPI-C" function longint unsigned tb_mem_read64(int unsigned addr);
+  import "DPI-C" function int unsigned tb_mem_size();
+
+  // Reference model
+  import "DPI-C" function void tme_model_init(int large_build);
+  import "DPI-C" function void tme_model_reset();
+  import "DPI-C" function void tme_model_apb_write(
+    int unsigned offset,
+    int unsigned value
+  );
+  import "DPI-C" function void tme_model_apb_refused();
+  import "DPI-C" function int tme_model_queue_count();
+  import "DPI-C" function void tme_model_error_range(
+    int unsigned lo,
+    int unsigned hi
+  );
+  import "DPI-C" function void tme_model_error_clear();
+  import "DPI-C" function int tme_model_read_error(
+    int unsigned addr,
+    int unsigned bytes
+  );
+  import "DPI-C" function int tme_model_run();
+  import "DPI-C" function int tme_model_record_beats();
+  import "DPI-C" function void tme_model_beat(
+    int record,
+    int beat,
+    output bit [127:0] data
+  );
+  import "DPI-C" function int tme_model_field_byte(int unsigned addr);
+  import "DPI-C" function int tme_model_search_cycles(
+    int record,
+    int lane
+  );
+  import "DPI-C" function int tme_model_budget_stop(
+    int record,
+    int lane
+  );
+  import "DPI-C" function int tme_model_marked(int record);
+  import "DPI-C" function int tme_model_marked_count();
+  import "DPI-C" function int tme_model_job_tag();
+
+  // Register map
+  localparam int unsigned RegId = 'h000;
+  localparam int unsigned RegBuild = 'h004;
+  localparam int unsigned RegStatus = 'h008;
+  localparam int unsigned RegAbort = 'h00C;
+  localparam int unsigned RegIntStatus = 'h010;
+  localparam int unsigned RegIntEnable = 'h014;
+  localparam int unsigned RegDoneInfo = 'h018;
+  localparam int unsigned RegRejectInfo = 'h01C;
+  localparam int unsigned RegAbortInfo = 'h020;
+  localparam int unsigned RegPush = 'h024;
+  localparam int unsigned RegJobSize = 'h040;
+  localparam int unsigned RegJobCtrl = 'h044;
+  localparam int unsigned RegJobRange = 'h048;
+  localparam int unsigned RegJobBudget = 'h04C;
+  localparam int unsigned RegSrcBase = 'h050;
+  localparam int unsigned RegSrcStride = 'h054;
+  localparam int unsigned RegRef0Base = 'h058;
+  localparam int unsigned RegRef0Stride = 'h05C;
+  localparam int unsigned RegRef1Base = 'h060;
+  localparam int unsigned RegRef1Stride = 'h064;
+  localparam int unsigned RegQpBase = 'h068;
+  localparam int unsigned RegQpStride = 'h06C;
+  localparam int unsigned RegFinBase = 'h070;
+  localparam int unsigned RegFinStride = 'h074;
+  localparam int unsigned RegFoutBase = 'h078;
+  localparam int unsigned RegFoutStride = 'h07C;
+  localparam int unsigned RegTscale = 'h080;
+  localparam int unsigned RegShadow = 'h0C0;
+  localparam int unsigned RegLambda = 'h200;
+  localparam int unsigned RegStep = 'h400;
+
+  localparam int unsigned IdValue = 32'h544D_4530;
+
+  // Interrupt bits
+  localparam int unsigned IntDone = 0;
+  localparam int unsigned IntRejected = 1;
+  localparam int unsigned IntMarked = 2;
+  localparam int unsigned IntWriteError = 3;
+  localparam int unsigned IntOverflow = 4;
+  localparam int unsigned IntAbortDone = 5;
+
+  localparam int unsigned MaxQp = 51;
+  localparam int unsigned FieldEntryBytes = 16;
+
+  // Build under test
+`ifdef TME_BUILD_LARGE
+  localparam tme_cfg_t TbCfg = TmeCfgLarge;
+`else
+  localparam tme_cfg_t TbCfg = TmeCfgSmall;
+`endif
+
+  localparam int unsigned BusBytes = TbCfg.AxiDataBits / 8;
+
+  // Seeded generator for bulk data, cheaper than randomize()
+  class tme_rng;
+    longint unsigned state;
+
+    function new(int unsigned seed);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed};
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[47:16];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return (limit == 0) ? 0 : next() % limit;
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(below(int'(hi - lo + 1)));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // One microcode step
+  class tme_step;
+    int unsigned src;
+    bit last;
+    int unsigned rate;
+    int off_x;
+    int off_y;
+    int unsigned half_w;
+    int unsigned half_h;
+    int unsigned corner;
+
+    function new(int unsigned src = SrcZero, int unsigned rate = 1, int unsigned half_w = 0,
+                 int unsigned half_h = 0, int unsigned corner = 0, int off_x = 0, int off_y = 0,
+                 bit last = 0);
+      this.src = src;
+      this.rate = rate;
+      this.half_w = half_w;
+      this.half_h = half_h;
+      this.corner = corner;
+      this.off_x = off_x;
+      this.off_y = off_y;
+      this.last = last;
+    endfunction
+
+    function logic [31:0] low_word();
+      return {8'h00, 8'(off_y), 8'(off_x), 2'b00, 2'(rate), last, 3'(src)};
+    endfunction
+
+    function logic [31:0] high_word();
+      return {8'h00, 8'(corner), 8'(half_h), 8'(half_w)};
+    endfunction
+  endclass
+
+  typedef tme_step tme_program[$];
+
+  function automatic tme_step step(int unsigned src, int unsigned rate, int unsigned half_w,
+                                   int unsigned half_h, int unsigned corner = 0, int off_x = 0,
+                                   int off_y = 0, bit last = 0);
+    tme_step s = new(src, rate, half_w, half_h, corner, off_x, off_y, last);
+    return s;
+  endfunction
+
+  // Signed Exp-Golomb length of one MVD component
+  function automatic int unsigned eg_length(int v);
+    longint unsigned u = (v > 0) ? 2 * longint'(v) : 1 - 2 * longint'(v);
+    int unsigned msb = 0;
+    for (int i = 0; i < 40; i++) begin
+      if (u[i]) msb = i;
+    end
+    return 2 * msb + 1;
+  endfunction
+
+  function automatic int sext(logic [31:0] value, int unsigned bits);
+    logic [31:0] shifted = value << (32 - bits);
+    return $signed(shifted) >>> (32 - bits);
+  endfunction
+
+  // Record decoding
+  typedef struct {
+    int unsigned cx;
+    int unsigned cy;
+    int unsigned tag;
+    int unsigned qp;
+    int unsigned lambda;
+    bit marked;
+    bit last_col;
+    bit last_pic;
+    bit src_err;
+    bit strip_err;
+    bit field_err;
+    bit refine;
+    bit temporal;
+    bit [1:0] budget_stop;
+    int unsigned num_refs;
+    int unsigned cycles[2];
+    int unsigned raster;
+  } header_t;
+
+  typedef struct {
+    int mv_x;
+    int mv_y;
+    int unsigned sad;
+    int unsigned satd;
+    int unsigned cost;
+    bit valid;
+    bit in_picture;
+    bit refined;
+    bit satd_valid;
+    int unsigned pu_index;
+    int unsigned reserved;
+  } entry_fields_t;
+
+  function automatic header_t decode_header(logic [127:0] beat);
+    header_t h;
+    h.cx = beat[7:0];
+    h.cy = beat[15:8];
+    h.tag = beat[31:16];
+    h.qp = beat[37:32];
+    h.lambda = beat[55:40];
+    h.marked = beat[56];
+    h.last_col = beat[57];
+    h.last_pic = beat[58];
+    h.src_err = beat[59];
+    h.strip_err = beat[60];
+    h.field_err = beat[61];
+    h.refine = beat[62];
+    h.temporal = beat[63];
+    h.budget_stop = beat[65:64];
+    h.num_refs = beat[67:66];
+    h.cycles[0] = beat[91:72];
+    h.cycles[1] = beat[111:92];
+    h.raster = beat[127:112];
+    return h;
+  endfunction
+
+  function automatic entry_fields_t decode_entry(logic [127:0] beat);
+    entry_fields_t e;
+    e.mv_x = sext(32'(beat[15:0]), 16);
+    e.mv_y = sext(32'(beat[31:16]), 16);
+    e.sad = beat[55:32];
+    e.satd = beat[79:56];
+    e.cost = beat[107:80];
+    e.valid = beat[108];
+    e.in_picture = beat[109];
+    e.refined = beat[110];
+    e.satd_valid = beat[111];
+    e.pu_index = beat[120:112];
+    e.reserved = beat[127:121];
+    return e;
+  endfunction
+
+  function automatic void decode_mvp(logic [127:0] beat, int unsigned unit, output int x,
+                                     output int y);
+    x = sext(32'(beat[24*unit+:12]), 12);
+    y = sext(32'(beat[24*unit+12+:12]), 12);
+  endfunction
+
+  // One received record
+  class tme_record;
+    logic [127:0] beats[$];
+    longint first_cycle;
+    longint last_cycle;
+    header_t header;
+    int unsigned job_index;
+  endclass
+
+  // Errors found by the testbench classes; past the limit only counted
+  int unsigned tb_errors;
+  int unsigned tb_error_limit = 100;
+
+  function automatic void tb_fail(string message);
+    if (tb_errors < tb_error_limit) $error("%s", message);
+    else if (tb_errors == tb_error_limit) $error("further errors are counted only");
+    tb_errors++;
+  endfunction
+
+  // Job registers and the geometry derived from them
+  class tme_job;
+    int unsigned width;
+    int unsigned height;
+    bit bit10;
+    int unsigned num_refs = 1;
+    bit temporal;
+    bit refine;
+    bit amp;
+    bit bi;
+    int unsigned program_index;
+    int unsigned range_x;
+    int unsigned range_y;
+    int unsigned budget;
+    int unsigned src_base;
+    int unsigned src_stride;
+    int unsigned ref_base[2];
+    int unsigned ref_stride[2];
+    int unsigned qp_base;
+    int unsigned qp_stride;
+    int unsigned fin_base;
+    int unsigned fin_stride;
+    int unsigned fout_base;
+    int unsigned fout_stride;
+    int tscale[2];
+    int unsigned tag;
+
+    // Set by the environment
+    longint push_cycle;
+    int model_records;
+    bit expect_reject;
+    int unsigned expect_reason;
+    bit aborted;
+    int unsigned index;
+    tme_record records[$];
+    longint end_cycle;
+    bit checked;
+
+    function int unsigned bps();
+      return bit10 ? 2 : 1;
+    endfunction
+
+    function int unsigned ctu_cols();
+      return (width + 63) / 64;
+    endfunction
+
+    function int unsigned ctu_rows();
+      return (height + 63) / 64;
+    endfunction
+
+    function int unsigned ctus();
+      return ctu_cols() * ctu_rows();
+    endfunction
+
+    function int unsigned block_cols();
+      return (width + 15) / 16;
+    endfunction
+
+    function int unsigned block_rows();
+      return (height + 15) / 16;
+    endfunction
+
+    function logic [31:0] size_word();
+      return {3'b000, 13'(height), 3'b000, 13'(width)};
+    endfunction
+
+    function logic [31:0] ctrl_word();
+      return {
+        16'(tag), 4'h0, 4'(program_index), 1'b0, bi, amp, refine, temporal, 2'(num_refs), bit10
+      };
+    endfunction
+
+    function logic [31:0] range_word();
+      return {8'h00, 8'(range_y), 8'h00, 8'(range_x)};
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "tag %0d %0dx%0d refs %0d range %0dx%0d budget %0d program %0d",
+          tag,
+          width,
+          height,
+          num_refs,
+          range_x,
+          range_y,
+          budget,
+          program_index
+      );
+    endfunction
+  endclass
+
+  // PU pus of one lane, in record order
+  typedef struct {
+    int unsigned unit;
+    int unsigned x;
+    int unsigned y;
+    int unsigned w;
+    int unsigned h;
+    int unsigned cu_x;
+    int unsigned cu_y;
+    int unsigned cu_size;
+    int unsigned shape;
+  } pu_geom_t;
+
+  function automatic void add_cu(ref pu_geom_t pus[$], input int unsigned unit,
+                                 input int unsigned cu_x, input int unsigned cu_y,
+                                 input int unsigned n, input int unsigned shapes);
+    int unsigned rect[13][4];
+    rect[0]  = '{0, 0, n, n};
+    rect[1]  = '{0, 0, n, n / 2};
+    rect[2]  = '{0, n / 2, n, n / 2};
+    rect[3]  = '{0, 0, n / 2, n};
+    rect[4]  = '{n / 2, 0, n / 2, n};
+    rect[5]  = '{0, 0, n, n / 4};
+    rect[6]  = '{0, n / 4, n, 3 * n / 4};
+    rect[7]  = '{0, 0, n, 3 * n / 4};
+    rect[8]  = '{0, 3 * n / 4, n, n / 4};
+    rect[9]  = '{0, 0, n / 4, n};
+    rect[10] = '{n / 4, 0, 3 * n / 4, n};
+    rect[11] = '{0, 0, 3 * n / 4, n};
+    rect[12] = '{3 * n / 4, 0, n / 4, n};
+    for (int unsigned s = 0; s < shapes; s++) begin
+      pu_geom_t pu;
+      pu.unit = unit;
+      pu.x = cu_x + rect[s][0];
+      pu.y = cu_y + rect[s][1];
+      pu.w = rect[s][2];
+      pu.h = rect[s][3];
+      pu.cu_x = cu_x;
+      pu.cu_y = cu_y;
+      pu.cu_size = n;
+      pu.shape = s;
+      pus.push_back(pu);
+    end
+  endfunction
+
+  function automatic void build_pu_table(ref pu_geom_t pus[$]);
+    int unsigned shapes = TbCfg.Amp ? 13 : 5;
+    pus.delete();
+    add_cu(pus, 0, 0, 0, 64, shapes);
+    for (int unsigned k = 0; k < 4; k++) begin
+      int unsigned ox = 32 * (k % 2);
+      int unsigned oy = 32 * (k / 2);
+      add_cu(pus, k + 1, ox, oy, 32, shapes);
+      for (int unsigned c = 0; c < 4; c++) begin
+        add_cu(pus, k + 1, ox + 16 * (c % 2), oy + 16 * (c / 2), 16, shapes);
+      end
+      for (int unsigned c = 0; c < 16; c++) begin
+        add_cu(pus, k + 1, ox + 8 * (c[0] + 2 * c[2]), oy + 8 * (c[1] + 2 * c[3]), 8, 1);
+      end
+    end
+  endfunction
+
+  // Lane PU index of the 16x16 2Nx2N PU over block (bx, by) of a CTU
+  function automatic int unsigned pu16_index(int unsigned bx, int unsigned by);
+    int unsigned k = (by / 2) * 2 + bx / 2;
+    int unsigned c = (by % 2) * 2 + bx % 2;
+    int unsigned shapes = TbCfg.Amp ? 13 : 5;
+    return TbCfg.PusPerD + k * TbCfg.PusPerQuarter + shapes + c * shapes;
+  endfunction
+
+  // A buffer with guard bytes on both sides
+  class tme_region;
+    string name;
+    int unsigned base;
+    int unsigned bytes;
+    int unsigned guard;
+    bit writable;
+  endclass
+
+  // Memory layout of a test, with guard and access checks
+  class tme_layout;
+    tme_region regions[$];
+    int unsigned next_free;
+    int unsigned limit;
+    int unsigned guard_bytes = 256;
+
+    function new(int unsigned start, int unsigned limit);
+      next_free  = start;
+      this.limit = limit;
+    endfunction
+
+    static function logic [7:0] guard_value(int unsigned addr);
+      return 8'hA5 ^ addr[7:0] ^ addr[15:8];
+    endfunction
+
+    // Place a buffer at the next address that is offset bytes above a multiple of align
+    function int unsigned alloc(string name, int unsigned bytes, bit writable = 0,
+                                int unsigned align = 64, int unsigned offset = 0);
+      tme_region   r = new();
+      int unsigned base = next_free + guard_bytes;
+      base = ((base + align - 1 - offset) / align) * align + offset;
+      if (base < next_free + guard_bytes) base += align;
+      r.name = name;
+      r.base = base;
+      r.bytes = bytes;
+      r.guard = guard_bytes;
+      r.writable = writable;
+      next_free = base + bytes + guard_bytes;
+      if (next_free > limit) $fatal(1, "memory layout: %s does not fit below 0x%0h", name, limit);
+      for (int unsigned a = base - guard_bytes; a < base; a++) tb_mem_write8(a, guard_value(a));
+      for (int unsigned a = base + bytes; a < base + bytes + guard_bytes; a++) begin
+        tb_mem_write8(a, guard_value(a));
+      end
+      regions.push_back(r);
+      return base;
+    endfunction
+
+    function int check_guards();
+      int errors = 0;
+      foreach (regions[i]) begin
+        tme_region r = regions[i];
+        for (int unsigned a = r.base - r.guard; a < r.base + r.bytes + r.guard; a++) begin
+          if (a == r.base) a = r.base + r.bytes;
+          if (tb_mem_read8(a) != guard_value(a)) begin
+            if (errors < 8) begin
+              $error("guard byte at 0x%08h %s %s of %s changed: expected 0x%02h seen 0x%02h", a,
+                     (a < r.base) ? "before" : "after", (a < r.base) ? "start" : "end", r.name,
+                     guard_value(a), tb_mem_read8(a));
+            end
+            errors++;
+          end
+        end
+      end
+      return errors;
+    endfunction
+
+    function bit inside_region(int unsigned addr, int unsigned bytes, bit write);
+      foreach (regions[i]) begin
+        if (addr >= regions[i].base && addr + bytes <= regions[i].base + regions[i].bytes &&
+            (!write || regions[i].writable)) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // Sample access at either depth
+  function automatic void put_sample(int unsigned base, int unsigned stride, int unsigned bps,
+                                     int unsigned x, int unsigned y, int unsigned value);
+    int unsigned addr = base + y * stride + x * bps;
+    tb_mem_write8(addr, value & 8'hFF);
+    if (bps == 2) tb_mem_write8(addr + 1, (value >> 8) & 8'h03);
+  endfunction
+
+  function automatic int unsigned get_sample(int unsigned base, int unsigned stride,
+                                             int unsigned bps, int unsigned x, int unsigned y);
+    int unsigned addr = base + y * stride + x * bps;
+    if (bps == 2) return tb_mem_read8(addr) | ((tb_mem_read8(addr + 1) & 3) << 8);
+    return tb_mem_read8(addr);
+  endfunction
+
+  function automatic int clamp(int v, int lo, int hi);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  // Picture content
+  class tme_content;
+    tme_rng rng;
+
+    function new(int unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function void fill_flat(int unsigned base, int unsigned stride, int unsigned bps,
+                            int unsigned w, int unsigned h, int unsigned value);
+      for (int unsigned y = 0; y < h; y++) begin
+        for (int unsigned x = 0; x < w; x++) put_sample(base, stride, bps, x, y, value);
+      end
+    endfunction
+
+    function void fill_noise(int unsigned base, int unsigned stride, int unsigned bps,
+                             int unsigned w, int unsigned h, int unsigned lo, int unsigned hi);
+      for (int unsigned y = 0; y < h; y++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          put_sample(base, stride, bps, x, y, lo + rng.below(hi - lo + 1));
+        end
+      end
+    endfunction
+
+    // Smooth texture: random grid every spacing samples, bilinear in between
+    function void fill_texture(int unsigned base, int unsigned stride, int unsigned bps,
+                               int unsigned w, int unsigned h, int unsigned spacing = 8);
+      int unsigned grid_w = w / spacing + 2;
+      int unsigned grid_h = h / spacing + 2;
+      int unsigned grid[];
+      int unsigned top = bps == 2 ? 1023 : 255;
+      grid = new[grid_w * grid_h];
+      foreach (grid[i]) grid[i] = rng.below(top + 1);
+      for (int unsigned y = 0; y < h; y++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          int unsigned gx = x / spacing;
+          int unsigned gy = y / spacing;
+          int unsigned fx = x % spacing;
+          int unsigned fy = y % spacing;
+          int unsigned a = grid[gy*grid_w+gx];
+          int unsigned b = grid[gy*grid_w+gx+1];
+          int unsigned c = grid[(gy+1)*grid_w+gx];
+          int unsigned d = grid[(gy+1)*grid_w+gx+1];
+          int unsigned top_row = a * (spacing - fx) + b * fx;
+          int unsigned bottom_row = c * (spacing - fx) + d * fx;
+          int unsigned value = (top_row * (spacing - fy) + bottom_row * fy) / (spacing * spacing);
+          put_sample(base, stride, bps, x, y, value);
+        end
+      end
+    endfunction
+
+    // Source from a reference: per 16x16 block motion (dx, dy) plus noise, edges replicated
+    function void fill_moved(int unsigned dst, int unsigned dst_stride, int unsigned src,
+                             int unsigned src_stride, int unsigned bps, int unsigned w,
+                             int unsigned h, int dx[], int dy[], int unsigned noise);
+      int unsigned top = bps == 2 ? 1023 : 255;
+      int unsigned block_cols = (w + 15) / 16;
+      for (int unsigned y = 0; y < h; y++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          int unsigned b = (y / 16) * block_cols + x / 16;
+          int rx = clamp(int'(x) + dx[b], 0, int'(w) - 1);
+          int ry = clamp(int'(y) + dy[b], 0, int'(h) - 1);
+          int value = int'(get_sample(src, src_stride, bps, rx, ry));
+          if (noise > 0) value += int'(rng.below(2 * noise + 1)) - int'(noise);
+          put_sample(dst, dst_stride, bps, x, y, clamp(value, 0, top));
+        end
+      end
+    endfunction
+
+    function void fill_qp(int unsigned base, int unsigned stride, int unsigned cols,
+                          int unsigned rows, int unsigned lo, int unsigned hi);
+      for (int unsigned y = 0; y < rows; y++) begin
+        for (int unsigned x = 0; x < cols; x++)
+        tb_mem_write8(base + y * stride + x, lo + rng.below(hi - lo + 1));
+      end
+    endfunction
+
+    // Luma plane of one frame of a raw file, 8 bits or 16-bit little-endian words; the
+    // plane starts each frame of frame_bytes bytes (w * h * bps * 3 / 2 for 4:2:0)
+    function bit load_raw(string path, int unsigned frame, int unsigned frame_bytes,
+                          int unsigned base, int unsigned stride, int unsigned bps, int unsigned w,
+                          int unsigned h);
+      int fd;
+      byte unsigned row[2 * MaxWidth];
+      fd = $fopen(path, "rb");
+      if (fd == 0) begin
+        $error("cannot open %s", path);
+        return 0;
+      end
+      if ($fseek(fd, frame * frame_bytes, 0) != 0) begin
+        $error("%s has no frame %0d", path, frame);
+        $fclose(fd);
+        return 0;
+      end
+      for (int unsigned y = 0; y < h; y++) begin
+        if ($fread(row, fd, 0, w * bps) != int'(w * bps)) begin
+          $error("%s ends in frame %0d row %0d", path, frame, y);
+          $fclose(fd);
+          return 0;
+        end
+        for (int unsigned i = 0; i < w * bps; i++) tb_mem_write8(base + y * stride + i, row[i]);
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+  endclass
+
+  // A lambda pus close to the usual sqrt(0.57 * 2^((QP-12)/3)) in SAD units, 4 fraction bits
+  function automatic int unsigned default_lambda(int unsigned qp);
+    real lambda = $sqrt(0.57 * (2.0 ** ((real'(qp) - 12.0) / 3.0)));
+    return int'(lambda * 16.0 + 0.5);
+  endfunction
+
+endpackage

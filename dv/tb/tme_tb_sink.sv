@@ -1,0 +1,91 @@
+// AXI4-Stream record sink with programmable back-pressure
+module tme_tb_sink
+  import tme_pkg::*;
+  import tme_tb_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  rec_req_t rec_req_i,
+    output rec_rsp_t rec_rsp_o
+);
+
+  // Back-pressure: ready in ready_pct percent of cycles, or in bursts when stall_max is set
+  int unsigned ready_pct = 100;
+  int unsigned stall_max = 0;
+  int unsigned stall_pct = 0;
+
+  mailbox #(tme_record) records = new();
+  int unsigned beats_received;
+  int unsigned records_received;
+  int unsigned protocol_errors;
+
+  tme_record current;
+  logic ready_q;
+  int unsigned stall_left;
+  longint cycle;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      stall_left = 0;
+      current = null;
+    end else begin
+
+      // Accept a beat
+      if (rec_req_i.tvalid && ready_q) begin
+        if (current == null) begin
+          current = new();
+          current.first_cycle = cycle;
+        end
+        current.beats.push_back(rec_req_i.tdata);
+        beats_received++;
+        if (rec_req_i.tlast != (current.beats.size() == TbCfg.RecordBeats)) begin
+          $error("stream: TLAST %0b on beat %0d, a record has %0d beats", rec_req_i.tlast,
+                 current.beats.size() - 1, TbCfg.RecordBeats);
+          protocol_errors++;
+        end
+        if (rec_req_i.tlast) begin
+          current.last_cycle = cycle;
+          current.header = decode_header(current.beats[0]);
+          records.put(current);
+          records_received++;
+          current = null;
+        end
+      end
+
+      // Next ready
+      if (stall_left > 0) begin
+        stall_left--;
+        ready_q <= 1'b0;
+      end else if (stall_max > 0 && $urandom_range(99) < stall_pct) begin
+        stall_left = $urandom_range(stall_max, 1);
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= $urandom_range(99) < ready_pct;
+      end
+    end
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  assign rec_rsp_o.tready = ready_q;
+
+  function automatic void drop_partial();
+    current = null;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && rec_req_i.tvalid) $error("stream: TVALID high in reset");
+  end
+
+  a_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_req_i.tvalid && !rec_rsp_o.tready |=> rec_req_i.tvalid &&
+                   $stable(
+      rec_req_i.tdata
+  ) && $stable(
+      rec_req_i.tlast
+  ))
+  else $error("stream: TDATA, TLAST or TVALID changed before TREADY");
+
+endmodule

@@ -1,0 +1,202 @@
+// Target measurements: throughput, reference reads and accuracy
+
+// Two CTU rows of a 3840-wide picture, two-step steps, 64 cycles of read latency
+task automatic test_measure_throughput();
+  tme_job job;
+  real per_ctu;
+  int unsigned target = TbCfg.Lanes == 2 ? 3100 : 12500;
+  write_lambda_table();
+  write_program(0, program_two_step());
+  dram_plain(64);
+  job = new_job(3840, 128, 0, TbCfg.SampleBits == 10);
+  job.budget = (1 << BudgetBits) - 1;
+  fill_moving(job, 16, 2);
+  watchdog_limit = 40_000_000;
+  run_job(job);
+  if (job.records.size() != job.ctus()) return;
+  per_ctu = real'(job.records[job.ctus()-1].last_cycle - job.push_cycle) / job.ctus();
+  $display("throughput: %0d CTUs in %0d cycles, %0.1f cycles per CTU, target %0d", job.ctus(),
+           job.records[job.ctus()-1].last_cycle - job.push_cycle, per_ctu, target);
+  if (per_ctu > target) begin
+    tb_fail($sformatf("throughput %0.1f cycles per CTU misses the target of %0d", per_ctu, target));
+  end
+endtask
+
+// Strip bytes per interior CTU, from the L0 read log: a row of CTUs is the run of strip
+// reads that starts at strip 0
+task automatic test_measure_reference_reads();
+  tme_job job;
+  int unsigned strip_bytes;
+  int unsigned first_strip = TbCfg.RangeX / 64;
+  longint unsigned bytes[int][int];
+  longint unsigned total = 0;
+  int row = 0;
+  int last_strip = -1;
+  real sum = 0;
+  real worst = 0;
+  int interior = 0;
+  setup_tables();
+  write_program(0, program_two_step());
+  dram_plain(64);
+  job = new_job(512, 384);
+  fill_moving(job);
+  strip_bytes = 64 * job.bps() * (64 + 2 * TbCfg.RangeY + 8);
+  dram.clear_statistics();
+  dram.log_reads = 1;
+  run_job(job);
+  dram.log_reads = 0;
+
+  foreach (dram.ar_log[i]) begin
+    int unsigned offset;
+    int strip;
+    if (dram.ar_log[i].id != IdStripL0) continue;
+    offset = dram.ar_log[i].addr - job.ref_base[0];
+    strip  = (offset % job.ref_stride[0]) / (64 * job.bps());
+    if (strip == 0 && last_strip > int'(first_strip)) row++;
+    last_strip = strip;
+    bytes[row][strip] += dram.ar_log[i].bytes;
+    total += dram.ar_log[i].bytes;
+  end
+  if (row + 1 != int'(job.ctu_rows())) begin
+    tb_fail($sformatf(
+            "the L0 reads form %0d rows of strips, the picture has %0d CTU rows",
+            row + 1,
+            job.ctu_rows()
+            ));
+  end
+
+  // Interior: not the first CTU of a row, and the window rows all inside the picture
+  for (int cy = 0; cy < int'(job.ctu_rows()); cy++) begin
+    if (64 * cy - int'(TbCfg.RangeY) - 3 < 0 ||
+          64 * cy + 63 + int'(TbCfg.RangeY) + 4 > int'(job.height) - 1) begin
+      continue;
+    end
+    for (int cx = 1; cx + int'(first_strip) < int'(job.ctu_cols()); cx++) begin
+      real ratio = bytes.exists(
+          cy
+      ) && bytes[cy].exists(
+          cx + first_strip
+      ) ? real'(bytes[cy][cx+first_strip]) / strip_bytes : 0.0;
+      sum += ratio;
+      interior++;
+      if (ratio > worst) worst = ratio;
+    end
+  end
+  if (interior == 0) begin
+    tb_fail("the picture has no interior CTU");
+    return;
+  end
+  $display("reference reads: %0d interior CTUs, %0.3f strips per CTU on average, %0.3f at most",
+           interior, sum / interior, worst);
+  $display("reference reads: %0d L0 bytes in all, %0.3f strips per CTU over the picture", total,
+           real'(total) / strip_bytes / job.ctus());
+  if (sum / interior > 1.15) begin
+    tb_fail($sformatf("%0.3f strips per interior CTU misses the target of 1.15", sum / interior));
+  end
+endtask
+
+// NumPy content with known quarter-sample motion per 16x16 block
+task automatic test_measure_accuracy();
+  string dir;
+  string prefix;
+  tme_program steps;
+  tme_job job;
+  int fd;
+  int true_x[int];
+  int true_y[int];
+  int unsigned width = 256;
+  int unsigned height = 128;
+  int unsigned hits = 0;
+  int unsigned blocks = 0;
+  real share;
+  if (!$value$plusargs("content_dir=%s", dir)) dir = "build/content";
+  prefix = $sformatf("%s/accuracy_%0dx%0d_s%0d", dir, width, height, seed % 1000);
+  if ($system(
+          $sformatf(
+              "python3 dv/content/accuracy.py --width %0d --height %0d --seed %0d --out %s",
+              width,
+              height,
+              seed % 1000,
+              prefix
+          )
+      ) != 0) begin
+    tb_fail("making the accuracy content failed");
+    return;
+  end
+
+  write_lambda_table();
+  steps.push_back(step(SrcZero, 1, 48, 48, 0));
+  steps.push_back(step(SrcPrior, 1, 2, 2, 0));
+  steps.push_back(step(SrcMvp, 2, 4, 4, 2, 0, 0, 1));
+  write_program(0, steps);
+  job = new_job(width, height);
+  job.budget = (1 << BudgetBits) - 1;
+  if (!content.load_raw(
+          {
+            prefix, "_ref.y"
+          },
+          0,
+          width * height,
+          job.ref_base[0],
+          job.ref_stride[0],
+          1,
+          width,
+          height
+      ))
+    return;
+  if (!content.load_raw(
+          {prefix, "_src.y"}, 0, width * height, job.src_base, job.src_stride, 1, width, height
+      ))
+    return;
+  content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 30, 30);
+
+  // True motion, one line per block: bx by mv_x mv_y in quarter samples
+  fd = $fopen({prefix, "_mv.txt"}, "r");
+  if (fd == 0) begin
+    tb_fail({"cannot open ", prefix, "_mv.txt"});
+    return;
+  end
+  while (!$feof(
+      fd
+  )) begin
+    int bx;
+    int by;
+    int mv_x;
+    int mv_y;
+    if ($fscanf(fd, "%d %d %d %d\n", bx, by, mv_x, mv_y) == 4) begin
+      true_x[by*1024+bx] = mv_x;
+      true_y[by*1024+bx] = mv_y;
+    end
+  end
+  $fclose(fd);
+
+  watchdog_limit = 60_000_000;
+  run_job(job);
+  foreach (job.records[r]) begin
+    header_t h = job.records[r].header;
+    for (int by = 0; by < 4; by++) begin
+      for (int bx = 0; bx < 4; bx++) begin
+        int gx = 4 * h.cx + bx;
+        int gy = 4 * h.cy + by;
+        entry_fields_t e;
+        if (16 * gx + 16 > int'(width) || 16 * gy + 16 > int'(height)) continue;
+        if (!true_x.exists(gy * 1024 + gx)) begin
+          tb_fail($sformatf("no true MV for block (%0d,%0d)", gx, gy));
+          continue;
+        end
+        e = decode_entry(job.records[r].beats[3+pu16_index(bx, by)]);
+        blocks++;
+        if (e.mv_x == true_x[gy*1024+gx] && e.mv_y == true_y[gy*1024+gx]) begin
+          hits++;
+        end else begin
+          $display("accuracy miss: block (%0d,%0d) true (%0d,%0d) found (%0d,%0d)", gx, gy,
+                   true_x[gy*1024+gx], true_y[gy*1024+gx], e.mv_x, e.mv_y);
+        end
+      end
+    end
+  end
+  share = blocks ? 100.0 * hits / blocks : 0.0;
+  $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%%", hits, blocks,
+           share);
+  if (share < 95.0) tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%", share));
+endtask
