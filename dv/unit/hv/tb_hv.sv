@@ -513,18 +513,22 @@ module tb_hv #(
         if (how != EndNormal) begin
           while (searched < stop_ctu) @(negedge clk);
           repeat ($urandom_range(50, 600)) @(negedge clk);
-          // Drivers stop in the cycle after the abort or reset, as the
-          // sequencer and the window do
+          // The sequencer and the window drop their requests as they see
+          // the abort or reset
           if (how == EndAbort) begin
             abort = 1'b1;
+            stopping = 1'b1;
+            cmd_valid = 1'b0;
+            beat_valid = 1'b0;
             @(negedge clk);
             abort = 1'b0;
           end else begin
             @(posedge clk);
             #1 rst_n = 1'b0;
-            @(negedge clk);
+            stopping   = 1'b1;
+            cmd_valid  = 1'b0;
+            beat_valid = 1'b0;
           end
-          stopping = 1'b1;
         end
       end
     join

@@ -1,0 +1,304 @@
+// Full-precision ring of one lane. Every strip fetched for the lane takes the
+// next slot in turn, and the lane's H ring slot in tme_hv is mirrored here so
+// that a strip is only fetched when both have room. A slot is a one-port RAM
+// of one strip row per word, written as rows land and read later by
+// refinement. Each slot keeps the landed and error bits that the fetch tokens
+// and marks are settled from.
+module tme_win_ring
+  import tme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    localparam int unsigned SlotBits = $clog2(Cfg.FullSlots),
+    localparam int unsigned HSlotBits = $clog2(Cfg.HSlots),
+    localparam int unsigned RowBits = $clog2(full_rows(Cfg))
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+
+    input logic [12:0] width_i,
+    input logic        bit10_i,
+    input logic [ 6:0] ctu_cols_i,
+
+    // Slot for the next strip
+    output logic                alloc_ready_o,
+    input  logic                alloc_i,
+    input  logic [         5:0] alloc_strip_i,
+    input  logic [         5:0] alloc_ctu_y_i,
+    output logic [SlotBits-1:0] alloc_slot_o,
+
+    // Release after the search and after the refinement of a CTU
+    input logic       search_done_i,
+    input logic       window_done_i,
+    input logic [5:0] done_ctu_x_i,
+    input logic [5:0] done_ctu_y_i,
+    input logic [5:0] window_ctu_x_i,
+    input logic [5:0] window_ctu_y_i,
+
+    // Returning strip beat, tagged with its slot, row and last-row flag
+    input logic                      beat_valid_i,
+    input logic [      SlotBits-1:0] beat_slot_i,
+    input logic [       RowBits-1:0] beat_row_i,
+    input logic                      beat_last_row_i,
+    input logic [               1:0] beat_index_i,
+    input logic                      beat_end_i,
+    input logic                      beat_err_i,
+    input logic [AxiMaxDataBits-1:0] beat_data_i,
+
+    // Where the beat's strip sits, for the copy sent to tme_hv
+    output logic [HSlotBits-1:0] beat_h_slot_o,
+    output logic [          5:0] beat_strip_o,
+    output logic [          5:0] beat_ctu_y_o,
+
+    // Windows of the CTU waiting for its token and of the CTU waiting for its
+    // mark, a cycle after the CTU is presented
+    input  logic [5:0] search_ctu_x_i,
+    input  logic [5:0] search_ctu_y_i,
+    output logic       search_landed_o,
+    output logic       search_err_o,
+    input  logic [5:0] refine_ctu_x_i,
+    input  logic [5:0] refine_ctu_y_i,
+    output logic       refine_landed_o,
+    output logic       refine_err_o,
+
+    // Read port, one strip row a cycle after the request
+    input  logic                                     rd_en_i,
+    input  logic [ SlotBits-1:0]                     rd_slot_i,
+    input  logic [  RowBits-1:0]                     rd_row_i,
+    output logic [StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
+);
+
+  localparam int unsigned Slots = Cfg.FullSlots;
+  localparam int unsigned HSlots = Cfg.HSlots;
+  localparam int unsigned Side = Cfg.RangeX / StripCols;
+  localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
+  localparam int unsigned Narrow = BusBytes;
+  localparam int unsigned Wide = BusBytes / 2;
+
+  typedef logic [StripCols-1:0][Cfg.SampleBits-1:0] row_t;
+
+  // Slot tables
+  logic [Slots-1:0] valid_q;
+  logic [Slots-1:0] landed_q;
+  logic [Slots-1:0] err_q;
+  logic [Slots-1:0][5:0] strip_q;
+  logic [Slots-1:0][5:0] ctu_y_q;
+  logic [Slots-1:0][HSlotBits-1:0] h_slot_q;
+  logic [SlotBits-1:0] next_q;
+  logic [HSlots-1:0] h_valid_q;
+  logic [HSlots-1:0][5:0] h_strip_q;
+  logic [HSlots-1:0][5:0] h_ctu_y_q;
+  logic [HSlotBits-1:0] h_next_q;
+
+  logic done_last_col;
+  logic window_last_col;
+  logic strip_landed;
+
+  assign alloc_ready_o = !valid_q[next_q] && !h_valid_q[h_next_q];
+  assign alloc_slot_o = next_q;
+  assign done_last_col = 7'(done_ctu_x_i) == ctu_cols_i - 1'b1;
+  assign window_last_col = 7'(window_ctu_x_i) == ctu_cols_i - 1'b1;
+  assign strip_landed = beat_valid_i && beat_end_i && beat_last_row_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      landed_q <= '0;
+      err_q <= '0;
+      strip_q <= '0;
+      ctu_y_q <= '0;
+      h_slot_q <= '0;
+      next_q <= '0;
+      h_valid_q <= '0;
+      h_strip_q <= '0;
+      h_ctu_y_q <= '0;
+      h_next_q <= '0;
+    end else if (job_start_i) begin
+      valid_q <= '0;
+      landed_q <= '0;
+      next_q <= '0;
+      h_valid_q <= '0;
+      h_next_q <= '0;
+    end else begin
+      // A strip leaves the refinement window of every later CTU once the CTU
+      // Side + 1 columns to its right is done, and the search window one
+      // column earlier. The last column of a row frees the whole row.
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (window_done_i && valid_q[slot] && ctu_y_q[slot] == window_ctu_y_i &&
+            (window_last_col || 7'(strip_q[slot]) + 7'(Side + 1) <= 7'(window_ctu_x_i))) begin
+          valid_q[slot]  <= 1'b0;
+          landed_q[slot] <= 1'b0;
+        end
+      end
+      for (int slot = 0; slot < HSlots; slot++) begin
+        if (search_done_i && h_valid_q[slot] && h_ctu_y_q[slot] == done_ctu_y_i &&
+            (done_last_col || 7'(h_strip_q[slot]) + 7'(Side) <= 7'(done_ctu_x_i))) begin
+          h_valid_q[slot] <= 1'b0;
+        end
+      end
+
+      if (beat_valid_i && beat_err_i) err_q[beat_slot_i] <= 1'b1;
+      if (strip_landed) landed_q[beat_slot_i] <= 1'b1;
+
+      if (alloc_i) begin
+        valid_q[next_q] <= 1'b1;
+        landed_q[next_q] <= 1'b0;
+        err_q[next_q] <= 1'b0;
+        strip_q[next_q] <= alloc_strip_i;
+        ctu_y_q[next_q] <= alloc_ctu_y_i;
+        h_slot_q[next_q] <= h_next_q;
+        next_q <= (next_q == SlotBits'(Slots - 1)) ? '0 : next_q + 1'b1;
+        h_valid_q[h_next_q] <= 1'b1;
+        h_strip_q[h_next_q] <= alloc_strip_i;
+        h_ctu_y_q[h_next_q] <= alloc_ctu_y_i;
+        h_next_q <= (h_next_q == HSlotBits'(HSlots - 1)) ? '0 : h_next_q + 1'b1;
+      end
+    end
+  end
+
+  assign beat_h_slot_o = h_slot_q[beat_slot_i];
+  assign beat_strip_o  = strip_q[beat_slot_i];
+  assign beat_ctu_y_o  = ctu_y_q[beat_slot_i];
+
+  // Window checks. Strips outside the picture count as landed.
+  function automatic logic [1:0] window(logic [5:0] ctu_x, logic [5:0] ctu_y, int unsigned reach);
+    logic all_landed;
+    logic any_err;
+    all_landed = 1'b1;
+    any_err = 1'b0;
+    for (int offset = -int'(reach); offset <= int'(reach); offset++) begin
+      int   strip;
+      logic found;
+      strip = int'(ctu_x) + offset;
+      found = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (valid_q[slot] && landed_q[slot] && ctu_y_q[slot] == ctu_y &&
+            int'(strip_q[slot]) == strip) begin
+          found = 1'b1;
+          any_err |= err_q[slot];
+        end
+      end
+      if (strip >= 0 && strip < int'(ctu_cols_i) && !found) all_landed = 1'b0;
+    end
+    return {all_landed, any_err};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      {search_landed_o, search_err_o} <= '0;
+      {refine_landed_o, refine_err_o} <= '0;
+    end else begin
+      {search_landed_o, search_err_o} <= window(search_ctu_x_i, search_ctu_y_i, Side);
+      {refine_landed_o, refine_err_o} <= window(refine_ctu_x_i, refine_ctu_y_i, Side + 1);
+    end
+  end
+
+  // Row assembly. The columns right of the picture in the last strip take
+  // the last picture column.
+  row_t row_q;
+  row_t merged;
+  logic [6:0] cols;
+  logic [12:0] cols_left;
+
+  assign cols_left = width_i - {beat_strip_o, 6'd0};
+  assign cols = (cols_left > 13'(StripCols)) ? 7'(StripCols) : cols_left[6:0];
+
+  always_comb begin
+    for (int col = 0; col < StripCols; col++) begin
+      // The small build has no 10-bit jobs, so its words are cut to 8 bits
+      logic [Cfg.SampleBits-1:0] sample;
+      merged[col] = row_q[col];
+      if (bit10_i) begin
+        sample = beat_data_i[16*(col%Wide)+:Cfg.SampleBits];
+        if (col / Wide == int'(beat_index_i)) merged[col] = sample;
+      end else begin
+        sample = '0;
+        sample[7:0] = beat_data_i[8*(col%Narrow)+:8];
+        if (col / Narrow == int'(beat_index_i)) merged[col] = sample;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) row_q <= merged;
+  end
+
+  logic write_q;
+  logic [SlotBits-1:0] write_slot_q;
+  logic [RowBits-1:0] write_row_q;
+  logic [6:0] write_cols_q;
+  row_t write_data_q;
+  row_t padded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= beat_valid_i && beat_end_i && !job_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i && beat_end_i) begin
+      write_slot_q <= beat_slot_i;
+      write_row_q  <= beat_row_i;
+      write_cols_q <= cols;
+      write_data_q <= merged;
+    end
+  end
+
+  always_comb begin
+    for (int col = 0; col < StripCols; col++) begin
+      padded[col] = (col >= int'(write_cols_q)) ? write_data_q[write_cols_q-1] : write_data_q[col];
+    end
+  end
+
+  // Slots
+  row_t [Slots-1:0] slot_data;
+  logic [SlotBits-1:0] rd_slot_q;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    logic write;
+    logic read;
+
+    assign write = write_q && write_slot_q == SlotBits'(slot);
+    assign read  = rd_en_i && rd_slot_i == SlotBits'(slot);
+
+    tme_ram_sp #(
+        .Depth(full_rows(Cfg)),
+        .Width(StripCols * Cfg.SampleBits)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (write || read),
+        .we_i   (write),
+        .addr_i (write ? write_row_q : rd_row_i),
+        .wdata_i(padded),
+        .rdata_o(slot_data[slot])
+    );
+
+    a_no_meeting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
+    else $error("tme_win_ring: writer and reader meet on slot %0d", slot);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) rd_slot_q <= rd_slot_i;
+  end
+
+  assign rd_data_o = slot_data[rd_slot_q];
+
+  // Checks
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_ready_o)
+  else $error("tme_win_ring: strip fetched without a free slot");
+
+  a_beat_to_fetched_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   beat_valid_i |-> valid_q[beat_slot_i] && !landed_q[beat_slot_i])
+  else $error("tme_win_ring: beat for slot %0d that is not waiting for data", beat_slot_i);
+
+  a_read_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> landed_q[rd_slot_i])
+  else $error("tme_win_ring: read of slot %0d before it landed", rd_slot_i);
+
+endmodule

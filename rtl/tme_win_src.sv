@@ -1,0 +1,291 @@
+// Full-precision source CTUs, double buffered, with the QP byte and the five
+// temporal entries of each CTU. Source rows are padded at the right picture
+// edge as they land, and the rows below the picture are filled with the last
+// one afterwards. A buffer is ready once its source, QP and field are in.
+module tme_win_src
+  import tme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+
+    input logic [12:0] width_i,
+    input logic        bit10_i,
+    input logic [ 8:0] block_cols_i,
+
+    // A CTU takes a buffer
+    input logic       alloc_i,
+    input logic       alloc_buffer_i,
+    input logic [5:0] alloc_ctu_x_i,
+    input logic [5:0] alloc_ctu_y_i,
+    input logic       no_field_i,
+    input logic       no_field_buffer_i,
+
+    // Beats of stream 0 (source and QP) and stream 3 (field)
+    input logic     src_beat_i,
+    input logic     field_beat_i,
+    input rd_beat_t beat_i,
+
+    output logic      [1:0]               ready_o,
+    output logic      [1:0]               src_err_o,
+    output logic      [1:0]               field_err_o,
+    output logic      [1:0][         5:0] qp_o,
+    output temporal_t [1:0][NumUnits-1:0] temporal_o,
+    output logic      [1:0][         5:0] ctu_x_o,
+    output logic      [1:0][         5:0] ctu_y_o,
+
+    // Read port, one row a cycle after the request
+    input  logic                                   rd_en_i,
+    input  logic                                   rd_buffer_i,
+    input  logic [        5:0]                     rd_row_i,
+    output logic [CtuSize-1:0][Cfg.SampleBits-1:0] rd_data_o
+);
+
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
+  localparam int unsigned Narrow = BusBytes;
+  localparam int unsigned Wide = BusBytes / 2;
+  localparam int unsigned EntryBits = 128;
+  localparam int unsigned EntriesPerBeat = Cfg.AxiDataBits / EntryBits;
+  localparam int unsigned MaxQp = 51;
+  localparam int unsigned QpFlag = 15;
+
+  typedef logic [CtuSize-1:0][Cfg.SampleBits-1:0] row_t;
+
+  // Tag fields, as tme_win_fetch forms them
+  logic beat_buffer;
+  logic [5:0] beat_row;
+  logic beat_last_row;
+  logic beat_qp;
+  logic [1:0] beat_field_row;
+  logic beat_field_last;
+
+  assign beat_buffer = beat_i.tag[0];
+  assign beat_row = beat_i.tag[6:1];
+  assign beat_last_row = beat_i.tag[7];
+  assign beat_qp = beat_i.tag[QpFlag];
+  assign beat_field_row = beat_i.tag[2:1];
+  assign beat_field_last = beat_i.tag[3];
+
+  // QP byte of the beat, clamped to 51
+  logic [7:0] qp_byte;
+  logic [5:0] qp_value;
+
+  assign qp_byte  = beat_i.data[8*int'(beat_i.tag[$clog2(BusBytes):1])+:8];
+  assign qp_value = (qp_byte > 8'(MaxQp)) ? 6'(MaxQp) : qp_byte[5:0];
+
+  // Buffer state
+  logic [Buffers-1:0] src_in_q;
+  logic [Buffers-1:0] qp_in_q;
+  logic [Buffers-1:0] field_in_q;
+  logic [Buffers-1:0] fill_q;
+  logic [Buffers-1:0][5:0] fill_row_q;
+  row_t [Buffers-1:0] fill_data_q;
+  logic [Buffers-1:0][6:0] cols_q;
+
+  logic row_write;
+  logic row_write_q;
+  logic row_buffer_q;
+  logic [5:0] row_number_q;
+  logic row_last_q;
+  row_t row_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_in_q <= '0;
+      qp_in_q <= '0;
+      field_in_q <= '0;
+      src_err_o <= '0;
+      field_err_o <= '0;
+      qp_o <= '0;
+      temporal_o <= '0;
+      ctu_x_o <= '0;
+      ctu_y_o <= '0;
+      fill_q <= '0;
+      fill_row_q <= '0;
+      cols_q <= '0;
+    end else if (job_start_i) begin
+      src_in_q <= '0;
+      qp_in_q <= '0;
+      field_in_q <= '0;
+      fill_q <= '0;
+    end else begin
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
+        // Bottom fill after the last picture row
+        if (row_write_q && row_last_q && row_buffer_q == 1'(buffer)) begin
+          if (row_number_q == 6'd63) begin
+            src_in_q[buffer] <= 1'b1;
+          end else begin
+            fill_q[buffer] <= 1'b1;
+            fill_row_q[buffer] <= row_number_q + 1'b1;
+          end
+        end else if (fill_q[buffer]) begin
+          fill_row_q[buffer] <= fill_row_q[buffer] + 1'b1;
+          if (fill_row_q[buffer] == 6'd63) begin
+            fill_q[buffer]   <= 1'b0;
+            src_in_q[buffer] <= 1'b1;
+          end
+        end
+
+        if (src_beat_i && beat_buffer == 1'(buffer)) begin
+          if (beat_i.err) src_err_o[buffer] <= 1'b1;
+          if (beat_qp) begin
+            qp_in_q[buffer] <= 1'b1;
+            qp_o[buffer] <= qp_value;
+          end
+        end
+
+        if (field_beat_i && beat_buffer == 1'(buffer)) begin
+          if (beat_i.err) field_err_o[buffer] <= 1'b1;
+          if (beat_i.last && beat_field_last) field_in_q[buffer] <= 1'b1;
+          for (int entry = 0; entry < int'(EntriesPerBeat); entry++) begin
+            int index;
+            int unit;
+            index = int'(beat_i.beat) * int'(EntriesPerBeat) + entry;
+            // Entry 1 and 3 of rows 4cy+1 and 4cy+3, entry 2 of row 4cy+2
+            unit  = -1;
+            case ({
+              beat_field_row, 2'(index)
+            })
+              4'b00_01: unit = int'(UnitQ0);
+              4'b00_11: unit = int'(UnitQ1);
+              4'b01_10: unit = int'(UnitD);
+              4'b10_01: unit = int'(UnitQ2);
+              4'b10_11: unit = int'(UnitQ3);
+              default:  ;
+            endcase
+            if (unit >= 0 && index < 4 && {1'b0, ctu_x_o[buffer], 2'(index)} < block_cols_i) begin
+              // Entry bytes 0 to 7 hold the two MVs, byte 8 the valid bits
+              temporal_o[buffer][unit].mv <= beat_i.data[EntryBits*entry+:2*$bits(qmv_t)];
+              temporal_o[buffer][unit].valid <= beat_i.data[EntryBits*entry+2*$bits(qmv_t)+:2];
+            end
+          end
+        end
+
+        if ((no_field_i && no_field_buffer_i == 1'(buffer))) field_in_q[buffer] <= 1'b1;
+
+        if (alloc_i && alloc_buffer_i == 1'(buffer)) begin
+          src_in_q[buffer] <= 1'b0;
+          qp_in_q[buffer] <= 1'b0;
+          field_in_q[buffer] <= 1'b0;
+          src_err_o[buffer] <= 1'b0;
+          field_err_o[buffer] <= 1'b0;
+          temporal_o[buffer] <= '0;
+          ctu_x_o[buffer] <= alloc_ctu_x_i;
+          ctu_y_o[buffer] <= alloc_ctu_y_i;
+          cols_q[buffer] <= (width_i - {alloc_ctu_x_i, 6'd0} > 13'(CtuSize)) ? 7'(CtuSize) :
+              7'(width_i - {alloc_ctu_x_i, 6'd0});
+        end
+      end
+    end
+  end
+
+  assign ready_o = src_in_q & qp_in_q & field_in_q;
+
+  // Row assembly
+  row_t row_q;
+  row_t merged;
+
+  always_comb begin
+    for (int col = 0; col < CtuSize; col++) begin
+      // The small build has no 10-bit jobs, so its words are cut to 8 bits
+      logic [Cfg.SampleBits-1:0] sample;
+      merged[col] = row_q[col];
+      if (bit10_i) begin
+        sample = beat_i.data[16*(col%Wide)+:Cfg.SampleBits];
+        if (col / Wide == int'(beat_i.beat)) merged[col] = sample;
+      end else begin
+        sample = '0;
+        sample[7:0] = beat_i.data[8*(col%Narrow)+:8];
+        if (col / Narrow == int'(beat_i.beat)) merged[col] = sample;
+      end
+    end
+  end
+
+  assign row_write = src_beat_i && !beat_qp && beat_i.last;
+
+  always_ff @(posedge clk_i) begin
+    if (src_beat_i && !beat_qp) row_q <= merged;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_write_q <= 1'b0;
+    end else begin
+      row_write_q <= row_write && !job_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_write) begin
+      row_buffer_q <= beat_buffer;
+      row_number_q <= beat_row;
+      row_last_q   <= beat_last_row;
+      row_data_q   <= merged;
+    end
+  end
+
+  // Right edge padding, then the row or the bottom fill into its buffer
+  row_t padded;
+  logic [6:0] row_cols;
+
+  assign row_cols = cols_q[row_buffer_q];
+
+  always_comb begin
+    for (int col = 0; col < CtuSize; col++) begin
+      padded[col] = (col >= int'(row_cols)) ? row_data_q[row_cols-1] : row_data_q[col];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      if (row_write_q && row_last_q && row_buffer_q == 1'(buffer)) fill_data_q[buffer] <= padded;
+    end
+  end
+
+  row_t [Buffers-1:0] buffer_data;
+  logic rd_buffer_q;
+
+  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
+    logic write;
+    logic read;
+
+    assign write = (row_write_q && row_buffer_q == 1'(buffer)) || fill_q[buffer];
+    assign read  = rd_en_i && rd_buffer_i == 1'(buffer);
+
+    tme_ram_sp #(
+        .Depth(CtuSize),
+        .Width(CtuSize * Cfg.SampleBits)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (write || read),
+        .we_i   (write),
+        .addr_i (fill_q[buffer] ? fill_row_q[buffer] : write ? row_number_q : rd_row_i),
+        .wdata_i(fill_q[buffer] ? fill_data_q[buffer] : padded),
+        .rdata_o(buffer_data[buffer])
+    );
+
+    a_no_meeting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
+    else $error("tme_win_src: writer and reader meet on buffer %0d", buffer);
+
+    a_one_writer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(row_write_q && row_buffer_q == 1'(buffer) && fill_q[buffer]))
+    else $error("tme_win_src: row write during the bottom fill of buffer %0d", buffer);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) rd_buffer_q <= rd_buffer_i;
+  end
+
+  assign rd_data_o = buffer_data[rd_buffer_q];
+
+  // Checks
+  a_read_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> src_in_q[rd_buffer_i])
+  else $error("tme_win_src: read of buffer %0d before its source is in", rd_buffer_i);
+
+endmodule
