@@ -57,6 +57,7 @@ module tme_win_strips
   logic [AxiAddrBits-1:0] addr_q;
   logic [AxiAddrBits-1:0] ctu_row_addr_q;
   logic [AxiAddrBits-1:0] margin_q;
+  logic [AxiAddrBits-1:0] first_addr_q;
   logic [4:0] beats_q;
 
   // First and last picture row of the strips of a CTU row
@@ -64,7 +65,6 @@ module tme_win_strips
   logic [13:0] bottom_row;
   logic [12:0] first_row;
   logic [12:0] last_row;
-  logic [AxiAddrBits-1:0] first_addr;
   logic [12:0] cols_left;
   logic [7:0] strip_bytes;
 
@@ -72,9 +72,14 @@ module tme_win_strips
   assign bottom_row = 14'({ctu_y_q, 6'd0}) + 14'(Below);
   assign first_row = top_row[13] ? '0 : top_row[12:0];
   assign last_row = (bottom_row >= 14'(height_i)) ? height_i - 1'b1 : bottom_row[12:0];
-  assign first_addr = top_row[13] ? base_i : ctu_row_addr_q - margin_q;
   assign cols_left = width_i - {strip_q[5:0], 6'd0};
   assign strip_bytes = ((cols_left > 13'(StripCols)) ? 8'(StripCols) : cols_left[7:0]) << bit10_i;
+
+  // Address of the first row, a cycle behind the CTU row. A strip starts
+  // at least one cycle after the CTU row moves, in StCtu.
+  always_ff @(posedge clk_i) begin
+    first_addr_q <= top_row[13] ? base_i : ctu_row_addr_q - margin_q;
+  end
 
   logic last_ctu;
   assign last_ctu = 7'(ctu_x_q) == ctu_cols_i - 1'b1 && ctu_y_q == ctu_rows_i - 1'b1;
@@ -135,7 +140,7 @@ module tme_win_strips
             row_q <= first_row;
             row_last_q <= last_row;
             fetch_row_q <= 8'(14'(first_row) - top_row);
-            addr_q <= first_addr + AxiAddrBits'({strip_q[5:0], 6'd0} << bit10_i);
+            addr_q <= first_addr_q + AxiAddrBits'({strip_q[5:0], 6'd0} << bit10_i);
             beats_q <= 5'((strip_bytes + 8'((1 << BusLog) - 1)) >> BusLog);
           end
         end
