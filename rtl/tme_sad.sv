@@ -314,34 +314,17 @@ module tme_sad
   // verilog_format: off
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(sad_valid_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) sad_valid_i |-> !$isunknown(sad_pass_i));
-
-  property p_result;
-    cand_tag_t tag;
-    @(posedge clk_i) disable iff (!rst_ni)
-    (grid_done, tag = sad_tag_i) |-> ##Latency pu_valid_o && pu_tag_o == tag;
-  endproperty
-  assert property (p_result);
-
-  property p_no_result;
-    @(posedge clk_i) disable iff (!rst_ni) !grid_done |-> ##Latency !pu_valid_o;
-  endproperty
-  assert property (p_no_result);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grid_done |-> ##Latency pu_valid_o && pu_tag_o == $past(sad_tag_i, Latency));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !grid_done |-> ##Latency !pu_valid_o);
 
   // Passes back to back, 0 to 3, with one tag
   for (genvar pass = 0; pass < Cfg.SadPasses - 1; pass++) begin : g_pass_order
-    property p_next_pass;
-      cand_tag_t tag;
-      @(posedge clk_i) disable iff (!rst_ni)
-      (sad_valid_i && sad_pass_i == pass, tag = sad_tag_i) |=>
-          sad_valid_i && sad_pass_i == pass + 1 && sad_tag_i == tag;
-    endproperty
-    assert property (p_next_pass);
-
-    property p_no_skip;
-      @(posedge clk_i) disable iff (!rst_ni)
-      !(sad_valid_i && sad_pass_i == pass) |=> !(sad_valid_i && sad_pass_i == pass + 1);
-    endproperty
-    assert property (p_no_skip);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sad_valid_i && sad_pass_i == pass |=>
+        sad_valid_i && sad_pass_i == pass + 1 && sad_tag_i == $past(sad_tag_i));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(sad_valid_i && sad_pass_i == pass) |=> !(sad_valid_i && sad_pass_i == pass + 1));
   end
 
   if (Cfg.SadPasses == 1) begin : g_one_pass
