@@ -140,7 +140,8 @@ module tme_hv_intake
     src_ctu_x_o <= src_ctu_x_q;
     src_ctu_y_o <= src_ctu_y_q;
     for (int col = 0; col < CtuSize; col++) begin
-      src_data_o[col] <= (col >= int'(src_cols_q)) ? src_full_q[src_cols_q-1] : src_full_q[col];
+      src_data_o[col] <= (col >= int'(src_cols_q)) ? src_full_q[6'(src_cols_q-1'b1)] :
+          src_full_q[col];
     end
   end
 

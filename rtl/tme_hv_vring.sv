@@ -197,15 +197,16 @@ module tme_hv_vring
     span_a = '0;
     span_b = '0;
     for (int offset = 0; offset < BlockBanks; offset++) begin
-      int bank;
-      bank = int'(first_bank_q) + offset;
-      if (bank >= int'(BlockBanks)) bank -= int'(BlockBanks);
       for (int slot = 0; slot < Slots; slot++) begin
-        if (sel_a_q[slot]) begin
-          span_a[offset*Dim+:Dim] |= bank_data[slot][parity_a_q][bank][half_a_q];
-        end
-        if (sel_b_q[slot]) begin
-          span_b[offset*Dim+:Dim] |= bank_data[slot][parity_b_q][bank][half_b_q];
+        for (int bank = 0; bank < BlockBanks; bank++) begin
+          if (block_bank(3'(int'(first_bank_q) + offset)) == 2'(bank)) begin
+            if (sel_a_q[slot]) begin
+              span_a[offset*Dim+:Dim] |= bank_data[slot][parity_a_q][bank][half_a_q];
+            end
+            if (sel_b_q[slot]) begin
+              span_b[offset*Dim+:Dim] |= bank_data[slot][parity_b_q][bank][half_b_q];
+            end
+          end
         end
       end
     end

@@ -75,19 +75,24 @@ module tme_win_ring
   localparam int unsigned Narrow = BusBytes;
   localparam int unsigned Wide = BusBytes / 2;
 
+  // Tables cover every slot number, so a slot index never reads past them.
+  // Entries from Slots up are never written and stay zero.
+  localparam int unsigned SlotRange = 1 << SlotBits;
+  localparam int unsigned HSlotRange = 1 << HSlotBits;
+
   typedef logic [StripCols-1:0][Cfg.SampleBits-1:0] row_t;
 
   // Slot tables
-  logic [Slots-1:0] valid_q;
-  logic [Slots-1:0] landed_q;
-  logic [Slots-1:0] err_q;
-  logic [Slots-1:0][5:0] strip_q;
-  logic [Slots-1:0][5:0] ctu_y_q;
-  logic [Slots-1:0][HSlotBits-1:0] h_slot_q;
+  logic [SlotRange-1:0] valid_q;
+  logic [SlotRange-1:0] landed_q;
+  logic [SlotRange-1:0] err_q;
+  logic [SlotRange-1:0][5:0] strip_q;
+  logic [SlotRange-1:0][5:0] ctu_y_q;
+  logic [SlotRange-1:0][HSlotBits-1:0] h_slot_q;
   logic [SlotBits-1:0] next_q;
-  logic [HSlots-1:0] h_valid_q;
-  logic [HSlots-1:0][5:0] h_strip_q;
-  logic [HSlots-1:0][5:0] h_ctu_y_q;
+  logic [HSlotRange-1:0] h_valid_q;
+  logic [HSlotRange-1:0][5:0] h_strip_q;
+  logic [HSlotRange-1:0][5:0] h_ctu_y_q;
   logic [HSlotBits-1:0] h_next_q;
 
   logic done_last_col;
@@ -249,13 +254,14 @@ module tme_win_ring
 
   always_comb begin
     for (int col = 0; col < StripCols; col++) begin
-      padded[col] = (col >= int'(write_cols_q)) ? write_data_q[write_cols_q-1] : write_data_q[col];
+      padded[col] = (col >= int'(write_cols_q)) ? write_data_q[6'(write_cols_q-1'b1)] :
+          write_data_q[col];
     end
   end
 
   // Slots
-  row_t [Slots-1:0] slot_data;
-  logic [SlotBits-1:0] rd_slot_q;
+  row_t [SlotRange-1:0] slot_data;
+  logic [ SlotBits-1:0] rd_slot_q;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     logic write;
@@ -279,6 +285,10 @@ module tme_win_ring
     a_no_meeting :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
     else $error("tme_win_ring: writer and reader meet on slot %0d", slot);
+  end
+
+  for (genvar slot = Slots; slot < SlotRange; slot++) begin : g_no_slot
+    assign slot_data[slot] = '0;
   end
 
   always_ff @(posedge clk_i) begin

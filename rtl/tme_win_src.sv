@@ -235,7 +235,7 @@ module tme_win_src
 
   always_comb begin
     for (int col = 0; col < CtuSize; col++) begin
-      padded[col] = (col >= int'(row_cols)) ? row_data_q[row_cols-1] : row_data_q[col];
+      padded[col] = (col >= int'(row_cols)) ? row_data_q[6'(row_cols-1'b1)] : row_data_q[col];
     end
   end
 
