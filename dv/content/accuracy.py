@@ -88,11 +88,17 @@ def main():
     reference = texture(rng, args.width, args.height, top)
     source = np.zeros_like(reference)
     lines = []
+    # Each block's reference, filter taps included, stays inside the picture, because motion
+    # into the padding ties with every other MV that lands there
     limit = 4 * args.range
     for by in range((args.height + 15) // 16):
         for bx in range((args.width + 15) // 16):
-            mv_x = int(rng.integers(-limit, limit + 1))
-            mv_y = int(rng.integers(-limit, limit + 1))
+            low_x = max(-limit, 4 * (3 - 16 * bx))
+            high_x = min(limit, 4 * (args.width - 16 * bx - 16 - 5))
+            low_y = max(-limit, 4 * (3 - 16 * by))
+            high_y = min(limit, 4 * (args.height - 16 * by - 16 - 5))
+            mv_x = int(rng.integers(low_x, high_x + 1))
+            mv_y = int(rng.integers(low_y, high_y + 1))
             block = predict_block(reference, 16 * bx, 16 * by, 16, mv_x, mv_y, args.bits)
             h = min(16, args.height - 16 * by)
             w = min(16, args.width - 16 * bx)

@@ -13,15 +13,18 @@ module tb;
   typedef axi128_rsp_t axi_rsp_t;
 `endif
 
-  localparam realtime ClockPeriod = 2.6ns;
+  localparam int unsigned HalfPeriod = 5;
   localparam int unsigned MemBytes = 32 * 1024 * 1024;
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle;
 
-  always #(ClockPeriod / 2) clk = ~clk;
+  always #HalfPeriod clk = ~clk;
+
+  // Reset falls before the first clock edge, so that flops started from random values see it
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -128,6 +131,7 @@ module tb;
       "top_abort": test_abort();
       "top_budget_overrun": test_budget_overrun();
       "top_registers": test_registers();
+      "top_slow_memory_edge": test_slow_memory_edge();
       "top_measure_throughput": test_measure_throughput();
       "top_measure_reference_reads": test_measure_reference_reads();
       "top_measure_accuracy": test_measure_accuracy();

@@ -215,7 +215,7 @@ endfunction
 
 // Push the staging registers of a job
 task automatic push_job(tme_job job, bit expect_full = 0);
-  if (!expect_full) begin
+  if (!expect_full && !job.expect_reject) begin
     for (int unsigned by = 0; by < job.block_rows(); by++) begin
       for (int unsigned i = 0; i < job.fout_stride; i++) begin
         int unsigned addr = job.fout_base + by * job.fout_stride + i;

@@ -509,9 +509,18 @@ package tme_tb_pkg;
           if (a == r.base) a = r.base + r.bytes;
           if (tb_mem_read8(a) != guard_value(a)) begin
             if (errors < 8) begin
-              $error("guard byte at 0x%08h %s %s of %s changed: expected 0x%02h seen 0x%02h", a,
-                     (a < r.base) ? "before" : "after", (a < r.base) ? "start" : "end", r.name,
-                     guard_value(a), tb_mem_read8(a));
+              tb_fail($sformatf(
+                      "guard byte at 0x%08h %s %s changed: expected 0x%02h seen 0x%02h",
+                      a,
+                      (a < r.base) ? "before" : "after",
+                      (a < r.base) ? r.name : {"the end of ", r.name},
+                      guard_value(
+                          a
+                      ),
+                      tb_mem_read8(
+                          a
+                      )
+                      ));
             end
             errors++;
           end

@@ -205,3 +205,30 @@ task automatic test_testsrc_content();
     run_job(job);
   end
 endtask
+
+// Best MVs at the right edge of the range with slow memory, so that refinement of a CTU
+// needs the strip fetched for the next one
+task automatic test_slow_memory_edge();
+  tme_program near_edge;
+  int dx[];
+  int dy[];
+  write_lambda_table();
+  near_edge.push_back(step(SrcZero, 1, 4, 2, 0, TbCfg.RangeX - 4, 0));
+  near_edge.push_back(step(SrcPrior, 1, 2, 2, 0, 0, 0, 1));
+  write_program(0, near_edge);
+  for (int n = 0; n < 2; n++) begin
+    tme_job job = new_job(320, 128);
+    dx = new[job.block_cols() * job.block_rows()];
+    dy = new[job.block_cols() * job.block_rows()];
+    foreach (dx[i]) begin
+      dx[i] = TbCfg.RangeX - 1 - n;
+      dy[i] = n;
+    end
+    content.fill_texture(job.ref_base[0], job.ref_stride[0], 1, job.width, job.height);
+    content.fill_moved(job.src_base, job.src_stride, job.ref_base[0], job.ref_stride[0], 1,
+                       job.width, job.height, dx, dy, 1);
+    content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 24, 32);
+    dram_plain(220 + 40 * n);
+    run_job(job);
+  end
+endtask
