@@ -67,6 +67,7 @@ module tme_out
   logic abort_seen_q;
   logic stop;
   logic [Lanes-1:0] lane_en;
+  logic [AxiAddrBits-1:0] stride_q;
   logic [AxiAddrBits-1:0] row_addr_q;
   logic [15:0] row_raster_q;
 
@@ -84,6 +85,7 @@ module tme_out
   logic [2:0] entries_q;
   logic last_ctu_q;
   logic tok_take;
+  logic tok_accept;
   logic run_start;
   logic run_done;
 
@@ -117,9 +119,6 @@ module tme_out
   logic wr_final;
   logic resp_final;
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) lane_en[lane] = 32'(job_i.num_refs) > lane;
-  end
 
   // The token's own error flags are superseded by the settled mark
   logic unused_inputs;
@@ -127,24 +126,28 @@ module tme_out
 
   assign stop = abort_i || abort_seen_q;
 
-  // Job and row state
+  // Job, lanes and row state, local copies of the job fields that feed adders
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_job_q <= 1'b0;
       abort_seen_q <= 1'b0;
+      lane_en <= '0;
+      stride_q <= '0;
       row_addr_q <= '0;
       row_raster_q <= '0;
     end else begin
       if (job_start_i) begin
         in_job_q <= !abort_i;
         abort_seen_q <= abort_i;
+        for (int lane = 0; lane < Lanes; lane++) lane_en[lane] <= 32'(job_i.num_refs) > lane;
+        stride_q <= job_i.fout_stride;
         row_addr_q <= job_i.fout_base;
         row_raster_q <= '0;
       end else begin
         if (abort_i || job_end_o) in_job_q <= 1'b0;
         if (abort_i) abort_seen_q <= 1'b1;
-        if (tok_take && tok_i.last_col) begin
-          row_addr_q   <= row_addr_q + {job_i.fout_stride[AxiAddrBits-3:0], 2'b00};
+        if (tok_accept && tok_i.last_col) begin
+          row_addr_q   <= row_addr_q + {stride_q[AxiAddrBits-3:0], 2'b00};
           row_raster_q <= row_raster_q + 16'(job_i.ctu_cols);
         end
       end
@@ -153,7 +156,10 @@ module tme_out
 
   // CTU sequence
   assign tok_ready_o = state_q == CtuIdle;
-  assign tok_take = tok_valid_i && tok_ready_o && in_job_q && !abort_i;
+  // Row state and context follow every token of the job; an abort in the same cycle only stops
+  // the sequence, which keeps the late abort pulse off the adders.
+  assign tok_accept = tok_valid_i && tok_ready_o && in_job_q;
+  assign tok_take = tok_accept && !abort_i;
   assign run_start = (state_q == CtuWait) && mark_have_q && !stop;
   assign run_done = rec_idle && field_idle && !line_busy_q && !line_end_q;
 
@@ -196,7 +202,7 @@ module tme_out
       rows_q <= '0;
       entries_q <= '0;
       last_ctu_q <= 1'b0;
-    end else if (tok_take) begin
+    end else if (tok_accept) begin
       logic [9:0] room_x;
       logic [9:0] room_y;
       logic [8:0] cols_left;
@@ -228,6 +234,7 @@ module tme_out
   ) u_marks (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
       .in_valid_i (mark_valid_i),
       .in_ready_o (mark_in_ready),
       .in_data_i  (mark_i),
@@ -340,7 +347,7 @@ module tme_out
       .start_i      (run_start),
       .stop_i       (stop),
       .addr_i       (ctu_addr_q),
-      .stride_i     (job_i.fout_stride),
+      .stride_i     (stride_q),
       .rows_i       (rows_q),
       .entries_i    (entries_q),
       .entry_i      (field_entry),

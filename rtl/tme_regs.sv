@@ -199,6 +199,17 @@ module tme_regs
   logic step_read_written_q;
   logic [31:0] read_data;
   logic error;
+  logic error_q;
+
+  // State at the start of the access phase, taken in the setup phase
+  logic running_next;
+  logic draining_next;
+  logic [TagBits-1:0] tag_next;
+  logic [$clog2(QueueDepth+1)-1:0] count_next;
+  logic tables_open_q;
+  logic queue_full_q;
+  logic abort_open_q;
+  logic tag_match_q;
 
   // Registers
   job_t stage_q;
@@ -226,7 +237,6 @@ module tme_regs
   logic running_q;
   logic draining_q;
   logic job_start_q;
-  logic tables_open;
   logic job_done;
   logic drain_done;
 
@@ -267,9 +277,7 @@ module tme_regs
 
   // Table and register writes
   logic table_write;
-  logic table_refused;
   logic abort_write;
-  logic abort_refused;
   logic abort_hit;
   logic abort_miss;
   logic abort_late_q;
@@ -349,6 +357,26 @@ module tme_regs
     endcase
   end
 
+  // The access phase acts on the state that the setup phase saw coming, so no APB output depends
+  // on an APB input in the same cycle.
+  assign running_next = start_job || (running_q && !job_done && !drain_done);
+  assign draining_next = draining_q && !drain_done;
+  assign tag_next = start_job ? cand_q.tag : job_q.tag;
+  assign count_next = queue_count - 3'(decide);
+
+  always_comb begin
+    error = 1'b0;
+    case (sel)
+      SelNone: error = 1'b1;
+      SelId, SelBuild, SelStatus, SelDoneInfo, SelRejectInfo, SelAbortInfo, SelShadow:
+      error = apb_req_i.pwrite;
+      SelLambda, SelStep: error = apb_req_i.pwrite && (running_next || count_next != '0);
+      SelPush: error = apb_req_i.pwrite && (4'(count_next) == QueueFull);
+      SelAbort: error = apb_req_i.pwrite && draining_next;
+      default: error = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
@@ -357,6 +385,11 @@ module tme_regs
       prdata_q <= '0;
       step_read_q <= 1'b0;
       step_read_written_q <= 1'b0;
+      error_q <= 1'b0;
+      tables_open_q <= 1'b0;
+      queue_full_q <= 1'b0;
+      abort_open_q <= 1'b0;
+      tag_match_q <= 1'b0;
     end else begin
       pready_q <= 1'b1;
       if (prep) begin
@@ -364,46 +397,37 @@ module tme_regs
         index_q <= index;
         prdata_q <= apb_req_i.pwrite ? '0 : read_value;
         step_read_q <= (sel == SelStep) && !apb_req_i.pwrite;
-        step_read_written_q <= word_written_q[index];
+        step_read_written_q <= word_written_q[word[7:0]];
+        error_q <= error;
+        tables_open_q <= !running_next && (count_next == '0);
+        queue_full_q <= 4'(count_next) == QueueFull;
+        abort_open_q <= running_next && !draining_next;
+        tag_match_q <= apb_req_i.pwdata[TagBits-1:0] == tag_next;
       end else if (access) begin
         prdata_q <= '0;
         step_read_q <= 1'b0;
+        error_q <= 1'b0;
       end
     end
   end
 
   assign read_data = step_read_q ? (step_read_written_q ? ram_rdata : '0) : prdata_q;
 
-  // Write decode and error response
-  assign tables_open = !running_q && (queue_count == '0);
+  // Write actions
   assign queue_full = 4'(queue_count) == QueueFull;
   assign table_write = access_write && (sel_q == SelLambda || sel_q == SelStep);
-  assign table_refused = table_write && !tables_open;
   assign push_write = access_write && (sel_q == SelPush);
-  assign push_refused = push_write && queue_full;
-  assign queue_push = push_write && !queue_full;
+  assign push_refused = push_write && queue_full_q;
+  assign queue_push = push_write && !queue_full_q;
   assign abort_write = access_write && (sel_q == SelAbort);
-  assign abort_refused = abort_write && draining_q;
-  assign abort_hit = abort_write && !draining_q && running_q && !job_end_i &&
-      (apb_req_i.pwdata[TagBits-1:0] == job_q.tag);
+  assign abort_hit = abort_write && abort_open_q && tag_match_q && !job_end_i;
   assign abort_miss = abort_write && !draining_q && !abort_hit;
-
-  always_comb begin
-    error = 1'b0;
-    case (sel_q)
-      SelNone: error = 1'b1;
-      SelId, SelBuild, SelStatus, SelDoneInfo, SelRejectInfo, SelAbortInfo, SelShadow:
-      error = apb_req_i.pwrite;
-      default: error = 1'b0;
-    endcase
-    if (table_refused || push_refused || abort_refused) error = 1'b1;
-  end
 
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = pready_q;
-    apb_rsp_o.prdata = (access && !apb_req_i.pwrite) ? read_data : '0;
-    apb_rsp_o.pslverr = access && error;
+    apb_rsp_o.prdata = read_data;
+    apb_rsp_o.pslverr = error_q;
   end
 
   // Staging, enable and lambda table
@@ -418,7 +442,7 @@ module tme_regs
         stage_q <= job_write(stage_q, index_q[4:0], apb_req_i.pwdata);
       end
       int_enable_q <= int_enable_d;
-      if (table_write && tables_open && sel_q == SelLambda) begin
+      if (table_write && tables_open_q && sel_q == SelLambda) begin
         for (int q = 0; q < NumQp; q++) begin
           if (index_q == 8'(q)) lambda_q[q] <= apb_req_i.pwdata[LambdaBits-1:0];
         end
@@ -455,14 +479,14 @@ module tme_regs
 
   // Microcode store
   assign step_read = prep && (sel == SelStep) && !apb_req_i.pwrite;
-  assign step_write = table_write && tables_open && (sel_q == SelStep);
+  assign step_write = table_write && tables_open_q && (sel_q == SelStep);
   assign fetch_issue = (val_state_q == ValFetch) && !step_read && !step_write;
   assign ram_en = step_read || step_write || fetch_issue;
   assign ram_we = step_write;
 
   always_comb begin
     if (step_read) begin
-      ram_addr = index;
+      ram_addr = word[7:0];
     end else if (step_write) begin
       ram_addr = index_q;
     end else begin
@@ -489,6 +513,7 @@ module tme_regs
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
       .in_valid_i (queue_push),
       .in_ready_o (queue_ready),
       .in_data_i  (stage_q),
