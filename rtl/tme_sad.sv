@@ -12,7 +12,8 @@ module tme_sad
     input logic rst_ni,
 
     // Samples are [row][column]. The passes of one candidate come on
-    // consecutive cycles, in z-order, with the same tag.
+    // consecutive cycles, in z-order, with the same tag. A candidate may stop
+    // after any pass (an abort does), and then gives no result.
     input logic                                                      sad_valid_i,
     input logic      [           1:0]                                sad_pass_i,
     input cand_tag_t                                                 sad_tag_i,
@@ -318,13 +319,11 @@ module tme_sad
       grid_done |-> ##Latency pu_valid_o && pu_tag_o == $past(sad_tag_i, Latency));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grid_done |-> ##Latency !pu_valid_o);
 
-  // Passes back to back, 0 to 3, with one tag
-  for (genvar pass = 0; pass < Cfg.SadPasses - 1; pass++) begin : g_pass_order
+  // Each pass after the first follows its predecessor with the same tag
+  for (genvar pass = 1; pass < Cfg.SadPasses; pass++) begin : g_pass_order
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sad_valid_i && sad_pass_i == pass |=>
-        sad_valid_i && sad_pass_i == pass + 1 && sad_tag_i == $past(sad_tag_i));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(sad_valid_i && sad_pass_i == pass) |=> !(sad_valid_i && sad_pass_i == pass + 1));
+        sad_valid_i && sad_pass_i == pass |->
+        $past(sad_valid_i && sad_pass_i == pass - 1) && sad_tag_i == $past(sad_tag_i));
   end
 
   if (Cfg.SadPasses == 1) begin : g_one_pass

@@ -66,14 +66,15 @@ module tb_sad #(
   logic            [NumPus-1:0][RawSadBits-1:0]                pu_sad;
 
   // Scoreboard
-  rect_t                                                       pu_rect      [NumPus];
-  expect_t                                                     expected     [     $];
+  rect_t                                                       pu_rect       [NumPus];
+  expect_t                                                     expected      [     $];
   longint unsigned                                             cycle = 0;
   int unsigned                                                 errors = 0;
   int unsigned                                                 sent = 0;
   int unsigned                                                 checked = 0;
   int unsigned                                                 dropped = 0;
   int unsigned                                                 resets = 0;
+  int unsigned                                                 abandoned = 0;
   int unsigned                                                 max_sad = 0;
 
   tme_sad #(
@@ -252,10 +253,15 @@ module tb_sad #(
     plan.push_back(random_step(KindExtreme, 0));
     plan.push_back(random_step(KindUniform, 0));
 
-    // Reset in the middle of a candidate's passes
+    // Candidates dropped after each number of passes, followed at once by complete ones,
+    // and one dropped by a reset
+    for (int unsigned passes = 1; passes < Passes; passes++) begin
+      plan[$].partial_passes = passes;
+      plan.push_back(random_step(KindUniform, 0));
+    end
     if (Passes > 1) begin
-      plan[$].reset = 1'b1;
       plan[$].partial_passes = 2;
+      plan[$].reset = 1'b1;
       plan.push_back(random_step(KindUniform, 0));
     end
   endfunction
@@ -267,10 +273,10 @@ module tb_sad #(
           draw < 96 ? KindOneHot : KindFlat;
       plan.push_back(random_step(kind, $urandom_range(1) ? $urandom_range(4, 1) : 0));
     end
-    repeat (RandomResets) begin
-      int unsigned at = $urandom_range(count - 1);
-      plan[at].reset = 1'b1;
-      plan[at].partial_passes = $urandom_range(Passes - 1);
+    repeat (RandomResets) plan[$urandom_range(count-1)].reset = 1'b1;
+    if (Passes > 1) begin
+      repeat (count / 32)
+      plan[$urandom_range(count-1)].partial_passes = $urandom_range(Passes - 1, 1);
     end
   endfunction
 
@@ -307,13 +313,16 @@ module tb_sad #(
     end
   endtask
 
-  // A partial candidate of the given passes, if any, and then the reset
-  task automatic reset_in_traffic(input block_t source, input block_t reference,
-                                  input int unsigned partial_passes);
+  // A candidate dropped after some of its passes, which must give no result
+  task automatic abandon(input block_t source, input block_t reference, input int unsigned passes);
     cand_tag_t tag = cand_tag_t'(TagBits'($urandom));
-    for (int unsigned pass = 0; pass < partial_passes; pass++) begin
+    for (int unsigned pass = 0; pass < passes; pass++) begin
       drive_pass(source, reference, tag, pass);
     end
+    abandoned++;
+  endtask
+
+  task automatic reset_in_traffic();
     @(negedge clk);
     sad_valid = 1'b0;
     #1 rst_n = 1'b0;
@@ -340,7 +349,8 @@ module tb_sad #(
       entry.cycle = cycle;
       expected.push_back(entry);
       sent++;
-      if (plan[i].reset) reset_in_traffic(source, reference, plan[i].partial_passes);
+      if (plan[i].partial_passes != 0) abandon(reference, source, plan[i].partial_passes);
+      if (plan[i].reset) reset_in_traffic();
       idle(plan[i].gap);
     end
   endtask
@@ -433,7 +443,7 @@ module tb_sad #(
     end
     $display("tb_sad %s %s: %0d candidates, %0d checked, %0d dropped by %0d resets,",
              Large ? "large" : "small", test, sent, checked, dropped, resets,
-             " largest SAD %0d, %0d errors", max_sad, errors);
+             " %0d abandoned, largest SAD %0d, %0d errors", abandoned, max_sad, errors);
     if (errors != 0) $fatal(1, "tb_sad failed");
     $finish;
   end
