@@ -275,8 +275,9 @@ module tb_sad #(
     end
     repeat (RandomResets) plan[$urandom_range(count-1)].reset = 1'b1;
     if (Passes > 1) begin
-      repeat (count / 32)
-      plan[$urandom_range(count-1)].partial_passes = $urandom_range(Passes - 1, 1);
+      repeat (count / 32) begin
+        plan[$urandom_range(count-1)].partial_passes = $urandom_range(Passes - 1, 1);
+      end
     end
   endfunction
 
