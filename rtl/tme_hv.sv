@@ -838,8 +838,9 @@ module tme_hv
   else $error("tme_hv lane %0d: array moved during the passes of a candidate", Lane);
 
   a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i || abort_i)
-                   cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_i && !cmd_ready_o && !job_start_i && !abort_i
+                   |=> job_start_i || abort_i || cmd_valid_i && $stable(
       cmd_i
   ))
   else $error("tme_hv lane %0d: command changed before it was taken", Lane);

@@ -346,6 +346,7 @@ module tme_out_rec
   ) u_beats (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
       .in_valid_i (fifo_in_valid),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (fifo_in),

@@ -157,6 +157,7 @@ module tme_rd
     ) u_front (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .clear_i    (stop),
         .in_valid_i (req_valid_i[s] && live_q),
         .in_ready_o (front_ready[s]),
         .in_data_i  (front_in[s]),
@@ -296,6 +297,7 @@ module tme_rd
     ) u_track (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
         .in_valid_i (track_push[s]),
         .in_ready_o (track_ready[s]),
         .in_data_i  (ar_burst_q),

@@ -184,6 +184,7 @@ module tme_top
   ) u_fetch_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (abort),
       .in_valid_i (fetch_valid),
       .in_ready_o (fetch_ready),
       .in_data_i  (fetch),
@@ -358,6 +359,7 @@ module tme_top
   ) u_searched_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (abort),
       .in_valid_i (searched_valid),
       .in_ready_o (searched_ready),
       .in_data_i  (searched),

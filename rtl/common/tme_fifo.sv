@@ -2,7 +2,9 @@
 //
 // Entries are written at the write pointer and read straight from the flops at the read pointer,
 // so data written in one cycle can leave in the next. The ready output depends only on the count,
-// never on out_ready_i, so chains of FIFOs have no combinational path through them.
+// never on out_ready_i, so chains of FIFOs have no combinational path through them. A clear
+// empties the FIFO and drops a push of the same cycle; an abort uses it, and while it is high
+// the producer may withdraw a stalled input.
 module tme_fifo #(
     parameter  type         T         = logic,
     parameter  int unsigned Depth     = 2,
@@ -10,6 +12,7 @@ module tme_fifo #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
+    input  logic                 clear_i,
     input  logic                 in_valid_i,
     output logic                 in_ready_o,
     input  T                     in_data_i,
@@ -50,6 +53,10 @@ module tme_fifo #(
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
+    end else if (clear_i) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
     end else begin
       if (push) begin
         write_ptr_q <= (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
@@ -67,7 +74,9 @@ module tme_fifo #(
 
   // Checks
   a_control_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_valid_i, out_ready_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {clear_i, in_valid_i, out_ready_i}
+  ))
   else $error("tme_fifo: unknown valid or ready");
 
   a_no_overflow :
@@ -80,14 +89,14 @@ module tme_fifo #(
 
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+    in_valid_i && !in_ready_o && !clear_i |=> clear_i || in_valid_i && $stable(
       in_data_i
   ))
   else $error("tme_fifo: input dropped or changed while stalled");
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+    out_valid_o && !out_ready_i && !clear_i |=> clear_i || out_valid_o && $stable(
       out_data_o
   ))
   else $error("tme_fifo: output dropped or changed while stalled");
