@@ -493,7 +493,7 @@ The strip fetched for CTU cx is s = cx + RX/64, the right edge of its search
 window. The first CTU of a row also fetches strips 0 to RX/64 - 1. Strips with
 s at or beyond the CTU columns are not fetched. Samples outside the picture are
 never read, and every interior CTU therefore reads exactly one strip of
-(64+2RY+8) rows per lane.
+2RY+71 rows (199) per lane, which is what we count as one strip.
 
 Writes
 ~~~~~~
