@@ -3,10 +3,11 @@ dv/model/tme_mem.c
 dv/model/tme_model.c
 dv/model/tme_search.c
 dv/model/tme_refine.c
-+incdir+dv/tb
 +incdir+dv/tests
 dv/tb/tme_tb_pkg.sv
 dv/tb/tme_tb_check_pkg.sv
+dv/tb/tme_tb_env_pkg.sv
+dv/tests/tme_tests_pkg.sv
 dv/tb/tme_tb_apb.sv
 dv/tb/tme_tb_dram.sv
 dv/tb/tme_tb_sink.sv

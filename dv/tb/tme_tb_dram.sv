@@ -18,53 +18,10 @@ module tme_tb_dram
   localparam int unsigned MaxBurstBytes = 512;
   localparam int unsigned NumIds = 1 << AxiIdBits;
 
-  // Settings, changed by the tests
-  int unsigned latency_min = 8;
-  int unsigned latency_max = 8;
-  int unsigned ar_ready_pct = 100;
-  int unsigned aw_ready_pct = 100;
-  int unsigned w_ready_pct = 100;
-  int unsigned b_latency = 4;
-  bit interleave = 0;
-  bit check_access = 1;
-  tme_layout layout;
+  // Settings, errors and statistics shared with the tests
+  tme_dram_state state;
 
-  // Read errors by address
-  typedef struct {
-    int unsigned lo;
-    int unsigned hi;
-    logic [1:0]  resp;
-  } error_range_t;
-  error_range_t error_ranges[$];
-
-  // Read errors by time: the count-th burst of an ID issued after arming fails
-  typedef struct {
-    int unsigned id;
-    int unsigned count;
-    logic [1:0]  resp;
-    int unsigned extra_latency;
-    int unsigned lo;
-    int unsigned hi;
-  } timed_error_t;
-  timed_error_t timed_armed[$];
-  timed_error_t timed_fired[$];
-
-  // Write errors by address
-  error_range_t write_error_ranges[$];
-
-  // Statistics
-  longint unsigned read_bytes[NumIds];
-  longint unsigned read_bursts[NumIds];
-  typedef struct {
-    longint cycle;
-    int unsigned id;
-    int unsigned addr;
-    int unsigned bytes;
-  } ar_log_t;
-  ar_log_t ar_log[$];
-  bit log_reads = 0;
-  int unsigned outstanding_peak;
-  int unsigned protocol_errors;
+  initial state = bench.dram;
 
   typedef struct {
     int unsigned id;
@@ -97,7 +54,6 @@ module tme_tb_dram
   wr_burst_t aw_queue[$];
   wr_beat_t w_queue[$];
   b_resp_t b_queue[$];
-  int unsigned outstanding;
   int current_id;
   longint cycle;
 
@@ -118,27 +74,8 @@ module tme_tb_dram
     aw_queue.delete();
     w_queue.delete();
     b_queue.delete();
-    outstanding = 0;
-    current_id  = -1;
-  endfunction
-
-  function automatic void clear_statistics();
-    foreach (read_bytes[i]) begin
-      read_bytes[i]  = 0;
-      read_bursts[i] = 0;
-    end
-    ar_log.delete();
-    outstanding_peak = 0;
-  endfunction
-
-  function automatic void arm_timed_error(int unsigned id, int unsigned count, logic [1:0] resp,
-                                          int unsigned extra_latency);
-    timed_error_t t;
-    t.id = id;
-    t.count = count;
-    t.resp = resp;
-    t.extra_latency = extra_latency;
-    timed_armed.push_back(t);
+    state.outstanding = 0;
+    current_id = -1;
   endfunction
 
   function automatic logic [1:0] range_error(int unsigned addr, int unsigned bytes,
@@ -155,8 +92,8 @@ module tme_tb_dram
   endfunction
 
   function automatic int unsigned pick_latency();
-    if (latency_max <= latency_min) return latency_min;
-    return latency_min + $urandom_range(latency_max - latency_min);
+    if (state.latency_max <= state.latency_min) return state.latency_min;
+    return state.latency_min + $urandom_range(state.latency_max - state.latency_min);
   endfunction
 
   function automatic logic [DataBits-1:0] read_beat(int unsigned addr);
@@ -170,25 +107,25 @@ module tme_tb_dram
     int unsigned bytes = (ax.len + 1) * Bytes;
     if (ax.burst != AxiBurstIncr) begin
       $error("%s: burst type %0d is not INCR at 0x%08h", name, ax.burst, ax.addr);
-      protocol_errors++;
+      state.protocol_errors++;
     end
     if (ax.size != SizeCode) begin
       $error("%s: size %0d is not the bus width (%0d) at 0x%08h", name, ax.size, SizeCode, ax.addr);
-      protocol_errors++;
+      state.protocol_errors++;
     end
     if (ax.cache != 4'b0011 || ax.prot != 3'b000) begin
       $error("%s: cache %b prot %b, expected 0011 and 000 at 0x%08h", name, ax.cache, ax.prot,
              ax.addr);
-      protocol_errors++;
+      state.protocol_errors++;
     end
     if (bytes > MaxBurstBytes) begin
       $error("%s: %0d beats (%0d bytes) exceed %0d bytes at 0x%08h", name, ax.len + 1, bytes,
              MaxBurstBytes, ax.addr);
-      protocol_errors++;
+      state.protocol_errors++;
     end
     if ((ax.addr % 4096) + bytes - (ax.addr % Bytes) > 4096) begin
       $error("%s: burst at 0x%08h of %0d beats crosses a 4 KB boundary", name, ax.addr, ax.len + 1);
-      protocol_errors++;
+      state.protocol_errors++;
     end
   endfunction
 
@@ -197,7 +134,7 @@ module tme_tb_dram
     if (!rst_ni) begin
       ar_ready_q <= 1'b0;
     end else begin
-      ar_ready_q <= $urandom_range(99) < ar_ready_pct;
+      ar_ready_q <= $urandom_range(99) < state.ar_ready_pct;
     end
   end
 
@@ -217,43 +154,45 @@ module tme_tb_dram
         automatic int unsigned bytes = (ar.len + 1) * Bytes;
         automatic int unsigned extra = 0;
         check_ax("AR", ar);
-        if (check_access && layout != null && !layout.inside_region(ar.addr, bytes, 0)) begin
+        if (state.check_access && state.layout != null && !state.layout.inside_region(
+                ar.addr, bytes, 0
+            )) begin
           $error("AR: read of %0d bytes at 0x%08h (ID %0d) lies outside every buffer", bytes,
                  ar.addr, ar.id);
-          protocol_errors++;
+          state.protocol_errors++;
         end
         burst.id = ar.id;
         burst.addr = ar.addr;
         burst.beats = ar.len + 1;
         burst.beat = 0;
-        burst.resp = range_error(ar.addr, bytes, error_ranges);
+        burst.resp = range_error(ar.addr, bytes, state.error_ranges);
         if (ar.addr + bytes > tb_mem_size()) burst.resp = AxiRespDecerr;
-        for (int i = 0; i < timed_armed.size(); i++) begin
-          if (timed_armed[i].id == ar.id) begin
-            if (timed_armed[i].count == 0) begin
-              burst.resp = timed_armed[i].resp;
-              extra = timed_armed[i].extra_latency;
-              timed_armed[i].lo = ar.addr;
-              timed_armed[i].hi = ar.addr + bytes;
-              timed_fired.push_back(timed_armed[i]);
-              timed_armed.delete(i);
+        for (int i = 0; i < state.timed_armed.size(); i++) begin
+          if (state.timed_armed[i].id == ar.id) begin
+            if (state.timed_armed[i].count == 0) begin
+              burst.resp = state.timed_armed[i].resp;
+              extra = state.timed_armed[i].extra_latency;
+              state.timed_armed[i].lo = ar.addr;
+              state.timed_armed[i].hi = ar.addr + bytes;
+              state.timed_fired.push_back(state.timed_armed[i]);
+              state.timed_armed.delete(i);
               break;
             end
-            timed_armed[i].count--;
+            state.timed_armed[i].count--;
           end
         end
         burst.ready_cycle = cycle + pick_latency() + extra;
         rd_queue[ar.id].push_back(burst);
-        outstanding++;
-        if (outstanding > outstanding_peak) outstanding_peak = outstanding;
-        if (outstanding > TbCfg.RdOutstanding) begin
-          $error("AR: %0d read bursts outstanding, the limit is %0d", outstanding,
+        state.outstanding++;
+        if (state.outstanding > state.outstanding_peak) state.outstanding_peak = state.outstanding;
+        if (state.outstanding > TbCfg.RdOutstanding) begin
+          $error("AR: %0d read bursts state.outstanding, the limit is %0d", state.outstanding,
                  TbCfg.RdOutstanding);
-          protocol_errors++;
+          state.protocol_errors++;
         end
-        read_bytes[ar.id] += bytes;
-        read_bursts[ar.id]++;
-        if (log_reads) ar_log.push_back('{cycle, ar.id, ar.addr, bytes});
+        state.read_bytes[ar.id] += bytes;
+        state.read_bursts[ar.id]++;
+        if (state.log_reads) state.ar_log.push_back('{cycle, ar.id, ar.addr, bytes});
       end
 
       // Read data: hold an offered beat, else pick a ready head, switching IDs only
@@ -262,7 +201,7 @@ module tme_tb_dram
         rd_queue[r_id_q][0].beat++;
         if (rd_queue[r_id_q][0].beat == rd_queue[r_id_q][0].beats) begin
           void'(rd_queue[r_id_q].pop_front());
-          outstanding--;
+          state.outstanding--;
           current_id = -1;
         end
         r_valid_q <= 1'b0;
@@ -273,7 +212,7 @@ module tme_tb_dram
         for (int i = 0; i < NumIds; i++) begin
           if (rd_queue[i].size() > 0 && rd_queue[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
         end
-        if (current_id >= 0 && !interleave) begin
+        if (current_id >= 0 && !state.interleave) begin
           pick = current_id;
         end else if (ready_ids.size() > 0) begin
           pick = ready_ids[$urandom_range(ready_ids.size()-1)];
@@ -298,7 +237,7 @@ module tme_tb_dram
         check_ax("AW", aw);
         if (aw.id != IdWrite) begin
           $error("AW: ID %0d, expected %0d", aw.id, IdWrite);
-          protocol_errors++;
+          state.protocol_errors++;
         end
         aw_queue.push_back('{aw.addr, aw.len + 1, aw.id});
       end
@@ -312,20 +251,22 @@ module tme_tb_dram
         automatic logic [1:0] resp;
         automatic int unsigned base = (burst.addr / Bytes) * Bytes;
         automatic int unsigned taken = 0;
-        resp = range_error(burst.addr, burst.beats * Bytes, write_error_ranges);
+        resp = range_error(burst.addr, burst.beats * Bytes, state.write_error_ranges);
         while (taken < burst.beats && w_queue.size() > 0) begin
           automatic wr_beat_t beat = w_queue.pop_front();
           automatic int unsigned addr = base + taken * Bytes;
           if (beat.last != (taken + 1 == burst.beats)) begin
             $error("W: WLAST %0b on beat %0d of a %0d-beat burst at 0x%08h", beat.last, taken,
                    burst.beats, burst.addr);
-            protocol_errors++;
+            state.protocol_errors++;
           end
           for (int unsigned i = 0; i < Bytes; i++) begin
             if (beat.strb[i]) begin
-              if (check_access && layout != null && !layout.inside_region(addr + i, 1, 1)) begin
+              if (state.check_access && state.layout != null && !state.layout.inside_region(
+                      addr + i, 1, 1
+                  )) begin
                 $error("W: write to 0x%08h lies outside every writable buffer", addr + i);
-                protocol_errors++;
+                state.protocol_errors++;
               end else begin
                 tb_mem_write8(addr + i, beat.data[8*i+:8]);
               end
@@ -336,9 +277,9 @@ module tme_tb_dram
         end
         if (taken != burst.beats) begin
           $error("W: %0d beats for a %0d-beat burst at 0x%08h", taken, burst.beats, burst.addr);
-          protocol_errors++;
+          state.protocol_errors++;
         end
-        b_queue.push_back('{burst.id, resp, cycle + b_latency});
+        b_queue.push_back('{burst.id, resp, cycle + state.b_latency});
       end
 
       // Write response
@@ -360,8 +301,8 @@ module tme_tb_dram
       aw_ready_q <= 1'b0;
       w_ready_q  <= 1'b0;
     end else begin
-      aw_ready_q <= $urandom_range(99) < aw_ready_pct;
-      w_ready_q  <= $urandom_range(99) < w_ready_pct;
+      aw_ready_q <= $urandom_range(99) < state.aw_ready_pct;
+      w_ready_q  <= $urandom_range(99) < state.w_ready_pct;
     end
   end
 

@@ -107,6 +107,7 @@ package tme_tb_pkg;
 `endif
 
   localparam int unsigned BusBytes = TbCfg.AxiDataBits / 8;
+  localparam int unsigned MemBytes = 32 * 1024 * 1024;
 
   // Seeded generator for bulk data, cheaper than randomize()
   class tme_rng;
@@ -384,7 +385,7 @@ package tme_tb_pkg;
     endfunction
   endclass
 
-  // PU pus of one lane, in record order
+  // PU table of one lane, in record order
   typedef struct {
     int unsigned unit;
     int unsigned x;
@@ -583,7 +584,7 @@ package tme_tb_pkg;
       end
     endfunction
 
-    // Smooth texture: random grid every spacing samples, bilinear in between
+    // Smooth texture: a random grid of the given spacing, bilinear in between
     function void fill_texture(int unsigned base, int unsigned stride, int unsigned bps,
                                int unsigned w, int unsigned h, int unsigned spacing = 8);
       int unsigned grid_w = w / spacing + 2;
@@ -666,7 +667,107 @@ package tme_tb_pkg;
     endfunction
   endclass
 
-  // A lambda pus close to the usual sqrt(0.57 * 2^((QP-12)/3)) in SAD units, 4 fraction bits
+  // Memory model settings, injected errors and statistics
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+    logic [1:0]  resp;
+  } error_range_t;
+
+  // The count-th burst of an ID issued after arming fails, extra_latency cycles late
+  typedef struct {
+    int unsigned id;
+    int unsigned count;
+    logic [1:0]  resp;
+    int unsigned extra_latency;
+    int unsigned lo;
+    int unsigned hi;
+  } timed_error_t;
+
+  typedef struct {
+    longint cycle;
+    int unsigned id;
+    int unsigned addr;
+    int unsigned bytes;
+  } ar_log_t;
+
+  class tme_dram_state;
+    int unsigned latency_min = 8;
+    int unsigned latency_max = 8;
+    int unsigned ar_ready_pct = 100;
+    int unsigned aw_ready_pct = 100;
+    int unsigned w_ready_pct = 100;
+    int unsigned b_latency = 4;
+    bit interleave;
+    bit check_access = 1;
+    tme_layout layout;
+    error_range_t error_ranges[$];
+    error_range_t write_error_ranges[$];
+    timed_error_t timed_armed[$];
+    timed_error_t timed_fired[$];
+    longint unsigned read_bytes[1<<AxiIdBits];
+    longint unsigned read_bursts[1<<AxiIdBits];
+    ar_log_t ar_log[$];
+    bit log_reads;
+    int unsigned outstanding;
+    int unsigned outstanding_peak;
+    int unsigned protocol_errors;
+
+    function void arm_timed_error(int unsigned id, int unsigned count, logic [1:0] resp,
+                                  int unsigned extra_latency);
+      timed_error_t t;
+      t.id = id;
+      t.count = count;
+      t.resp = resp;
+      t.extra_latency = extra_latency;
+      timed_armed.push_back(t);
+    endfunction
+
+    function void clear_statistics();
+      foreach (read_bytes[i]) begin
+        read_bytes[i]  = 0;
+        read_bursts[i] = 0;
+      end
+      ar_log.delete();
+      outstanding_peak = 0;
+    endfunction
+  endclass
+
+  // Stream sink settings and the records it collects
+  class tme_sink_state;
+    int unsigned ready_pct = 100;
+    int unsigned stall_max;
+    int unsigned stall_pct;
+    mailbox #(tme_record) records = new();
+    int unsigned beats_received;
+    int unsigned records_received;
+    int unsigned protocol_errors;
+  endclass
+
+  class tme_apb_request;
+    bit write;
+    int unsigned addr;
+    logic [31:0] wdata;
+    logic [31:0] rdata;
+    bit slverr;
+    bit done;
+  endclass
+
+  // What the bus models and the tests share. The testbench top updates cycle and irq on every
+  // rising clock edge, applies rst_n there and then triggers tick.
+  class tme_bench;
+    event tick;
+    longint cycle;
+    bit irq;
+    bit rst_n;
+    mailbox #(tme_apb_request) apb = new();
+    tme_dram_state dram = new();
+    tme_sink_state sink = new();
+  endclass
+
+  tme_bench bench = new();
+
+  // A lambda table close to the usual sqrt(0.57 * 2^((QP-12)/3)) in SAD units, 4 fraction bits
   function automatic int unsigned default_lambda(int unsigned qp);
     real lambda = $sqrt(0.57 * (2.0 ** ((real'(qp) - 12.0) / 3.0)));
     return int'(lambda * 16.0 + 0.5);

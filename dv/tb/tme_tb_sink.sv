@@ -9,20 +9,17 @@ module tme_tb_sink
     output rec_rsp_t rec_rsp_o
 );
 
-  // Back-pressure: ready in ready_pct percent of cycles, or in bursts when stall_max is set
-  int unsigned ready_pct = 100;
-  int unsigned stall_max = 0;
-  int unsigned stall_pct = 0;
+  // Back-pressure settings and the records, shared with the tests
+  tme_sink_state state;
 
-  mailbox #(tme_record) records = new();
-  int unsigned beats_received;
-  int unsigned records_received;
-  int unsigned protocol_errors;
+  initial state = bench.sink;
 
   tme_record current;
   logic ready_q;
   int unsigned stall_left;
-  longint cycle;
+
+  // Counts rising edges like the testbench top, so that both give the same cycle number
+  longint cycle = 1;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,17 +35,17 @@ module tme_tb_sink
           current.first_cycle = cycle;
         end
         current.beats.push_back(rec_req_i.tdata);
-        beats_received++;
+        state.beats_received++;
         if (rec_req_i.tlast != (current.beats.size() == TbCfg.RecordBeats)) begin
           $error("stream: TLAST %0b on beat %0d, a record has %0d beats", rec_req_i.tlast,
                  current.beats.size() - 1, TbCfg.RecordBeats);
-          protocol_errors++;
+          state.protocol_errors++;
         end
         if (rec_req_i.tlast) begin
           current.last_cycle = cycle;
           current.header = decode_header(current.beats[0]);
-          records.put(current);
-          records_received++;
+          state.records.put(current);
+          state.records_received++;
           current = null;
         end
       end
@@ -57,11 +54,11 @@ module tme_tb_sink
       if (stall_left > 0) begin
         stall_left--;
         ready_q <= 1'b0;
-      end else if (stall_max > 0 && $urandom_range(99) < stall_pct) begin
-        stall_left = $urandom_range(stall_max, 1);
+      end else if (state.stall_max > 0 && $urandom_range(99) < state.stall_pct) begin
+        stall_left = $urandom_range(state.stall_max, 1);
         ready_q <= 1'b0;
       end else begin
-        ready_q <= $urandom_range(99) < ready_pct;
+        ready_q <= $urandom_range(99) < state.ready_pct;
       end
     end
   end
@@ -69,10 +66,6 @@ module tme_tb_sink
   always @(posedge clk_i) cycle <= cycle + 1;
 
   assign rec_rsp_o.tready = ready_q;
-
-  function automatic void drop_partial();
-    current = null;
-  endfunction
 
   always @(posedge clk_i) begin
     if (!rst_ni && rec_req_i.tvalid) $error("stream: TVALID high in reset");

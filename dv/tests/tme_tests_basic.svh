@@ -1,6 +1,6 @@
 // Pictures, sizes and content
 
-task automatic test_basic_sizes();
+task test_basic_sizes();
   int unsigned sizes[4][2] = '{'{64, 64}, '{128, 128}, '{320, 64}, '{192, 192}};
   tme_job held[$];
   setup_tables();
@@ -25,7 +25,7 @@ endtask
 
 // Bottom CTU row of a 1080-line picture, 56 rows high, with a step whose whole window lies
 // below and left of the picture
-task automatic test_bottom_row_outside();
+task test_bottom_row_outside();
   tme_program outside;
   tme_job job;
   outside.push_back(step(SrcZero, 1, 2, 2, 0, -60, 60, 1));
@@ -41,7 +41,7 @@ task automatic test_bottom_row_outside();
   run_job(job);
 endtask
 
-task automatic test_width_not_multiple();
+task test_width_not_multiple();
   int unsigned sizes[4][2] = '{'{72, 64}, '{200, 136}, '{136, 72}, '{328, 40}};
   setup_tables();
   foreach (sizes[i]) begin
@@ -52,7 +52,7 @@ task automatic test_width_not_multiple();
   end
 endtask
 
-task automatic test_small_pictures();
+task test_small_pictures();
   int unsigned sizes[9][2] = '{
       '{8, 8},
       '{16, 8},
@@ -80,7 +80,7 @@ task automatic test_small_pictures();
 endtask
 
 // Narrow pictures, where the row above is still being written when a CTU starts
-task automatic test_narrow_backpressure();
+task test_narrow_backpressure();
   int unsigned widths[4] = '{64, 128, 192, 256};
   setup_tables();
   foreach (widths[i]) begin
@@ -95,7 +95,7 @@ task automatic test_narrow_backpressure();
 endtask
 
 // Every candidate ties
-task automatic test_flat_content();
+task test_flat_content();
   int unsigned values[3][2] = '{'{128, 128}, '{100, 140}, '{0, 255}};
   setup_tables();
   foreach (values[i]) begin
@@ -109,7 +109,7 @@ task automatic test_flat_content();
 endtask
 
 // Noise inside one truncation step ties every SAD; full-range noise nearly does
-task automatic test_noise_content();
+task test_noise_content();
   int unsigned bands[3][2] = '{'{64, 71}, '{0, 7}, '{0, 255}};
   setup_tables();
   foreach (bands[i]) begin
@@ -124,7 +124,7 @@ task automatic test_noise_content();
 endtask
 
 // Random programs, tables, ranges, budgets and memory timing
-function automatic tme_program random_program(int unsigned max_half);
+function tme_program random_program(int unsigned max_half);
   tme_program  p;
   int unsigned steps = 1 + rng.below(4);
   for (int unsigned s = 0; s < steps; s++) begin
@@ -139,7 +139,7 @@ function automatic tme_program random_program(int unsigned max_half);
   return p;
 endfunction
 
-task automatic test_random_jobs();
+task test_random_jobs();
   tme_job held[$];
   write_lambda_table(1);
   for (int unsigned p = 0; p < NumPrograms; p++) write_program(p, random_program(6));
@@ -166,7 +166,7 @@ task automatic test_random_jobs();
 endtask
 
 // Pictures of 2160 and 720 lines, whose bottom CTU row covers fewer block rows than four
-task automatic test_field_guard(int unsigned lines);
+task test_field_guard(int unsigned lines);
   tme_job job;
   setup_tables();
   job = new_job(64, lines);
@@ -175,7 +175,7 @@ task automatic test_field_guard(int unsigned lines);
 endtask
 
 // ffmpeg's moving test pattern, clean and with its noise filter
-task automatic test_testsrc_content();
+task test_testsrc_content();
   string dir;
   string files[2];
   int unsigned width = 320;
@@ -208,7 +208,7 @@ endtask
 
 // Best MVs at the right edge of the range with slow memory, so that refinement of a CTU
 // needs the strip fetched for the next one
-task automatic test_slow_memory_edge();
+task test_slow_memory_edge();
   tme_program near_edge;
   int dx[];
   int dy[];

@@ -2,7 +2,7 @@
 
 // Rows placed just below 4 KB boundaries with odd strides; the memory model flags any
 // burst that crosses one
-task automatic test_axi_4k_rows();
+task test_axi_4k_rows();
   tme_job job = new();
   setup_tables();
   job.width = 320;
@@ -33,7 +33,7 @@ endtask
 
 // Predictors far beyond each edge of a reduced range, with the four-offset steps on the
 // temporal and the MVP start
-task automatic test_range_edge_predictors();
+task test_range_edge_predictors();
   tme_program four;
   int far_x[8];
   int far_y[8];
@@ -102,7 +102,7 @@ task automatic test_range_edge_predictors();
 endtask
 
 // A first frame without a temporal field, then a second that reads the first one's field
-task automatic test_temporal_two_frames();
+task test_temporal_two_frames();
   tme_program steps;
   tme_job first;
   tme_job second;
@@ -141,7 +141,7 @@ task automatic test_temporal_two_frames();
 endtask
 
 // Reset in mid-traffic with the memory model and sink reset alongside, then a full job
-task automatic test_reset_mid_traffic();
+task test_reset_mid_traffic();
   tme_job job;
   logic [31:0] data;
   int unsigned received;
@@ -150,9 +150,9 @@ task automatic test_reset_mid_traffic();
   job = new_job(320, 192);
   fill_moving(job);
   push_job(job);
-  wait (job.records.size() >= 3);
-  repeat (37) @(posedge clk);
-  $display("reset at cycle %0d with %0d reads outstanding", cycle, dram.outstanding);
+  while (job.records.size() < 3) @(bench.tick);
+  repeat (37) @(bench.tick);
+  $display("reset at cycle %0d with %0d reads outstanding", bench.cycle, dram.outstanding);
 
   // The records seen so far must match the model's first ones
   reset_block(5);
@@ -162,15 +162,15 @@ task automatic test_reset_mid_traffic();
   received = sink.records_received;
 
   // First access right after reset, then the reset values
-  apb.read(RegId, data);
+  apb_read(RegId, data);
   if (data != IdValue) tb_fail($sformatf("ID 0x%08h after reset", data));
-  apb.read_check(RegStatus, 0);
-  apb.read_check(RegIntStatus, 0);
-  apb.read_check(RegJobSize, 0);
-  apb.read_check(RegLambda + 4 * 30, 0);
-  apb.read_check(RegStep, 0);
-  apb.read_check(RegStep + 4, 0);
-  repeat (2000) @(posedge clk);
+  apb_read_check(RegStatus, 0);
+  apb_read_check(RegIntStatus, 0);
+  apb_read_check(RegJobSize, 0);
+  apb_read_check(RegLambda + 4 * 30, 0);
+  apb_read_check(RegStep, 0);
+  apb_read_check(RegStep + 4, 0);
+  repeat (2000) @(bench.tick);
   if (sink.records_received != received) tb_fail("a record arrived after reset");
 
   // A whole job after reset
@@ -181,55 +181,44 @@ task automatic test_reset_mid_traffic();
   run_job(job);
 endtask
 
-// The first access after reset ends is served with no wait state
-task automatic test_apb_first_cycle();
+// The first access after reset ends is served with no wait state. Reset is applied at the
+// next edge, which is also the one that starts the setup phase of a request made now.
+task test_apb_first_cycle();
   logic [31:0] data;
   bit slverr;
   tme_job job;
   for (int n = 0; n < 3; n++) begin
-    rst_n <= 1'b0;
+    bench.rst_n = 1'b0;
     tme_model_reset();
-    repeat (3) @(posedge clk);
-    fork
-      begin
-        @(posedge clk);
-        rst_n <= 1'b1;
-      end
-      begin
-        if (n == 0) apb.access(0, RegId, '0, data, slverr);
-        else apb.access(1, RegIntEnable, 32'h3F, data, slverr);
-      end
-    join
+    repeat (3) @(bench.tick);
+    bench.rst_n = 1'b1;
+    if (n == 0) apb_access(0, RegId, '0, data, slverr);
+    else apb_access(1, RegIntEnable, 32'h3F, data, slverr);
     if (n == 0 && (data != IdValue || slverr)) begin
       tb_fail($sformatf("first read after reset gave 0x%08h, PSLVERR %0b", data, slverr));
     end
     if (n > 0) begin
       tme_model_apb_write(RegIntEnable, 32'h3F);
       if (slverr) tb_fail("first write after reset answered with PSLVERR");
-      apb.read_check(RegIntEnable, 32'h3F);
+      apb_read_check(RegIntEnable, 32'h3F);
     end
   end
 
-  // A staging write in the first cycle, then a job
-  rst_n <= 1'b0;
+  // A staging write in the first bench.cycle, then a job
+  bench.rst_n = 1'b0;
   tme_model_reset();
-  repeat (3) @(posedge clk);
-  fork
-    begin
-      @(posedge clk);
-      rst_n <= 1'b1;
-    end
-    apb.write(RegJobBudget, 32'h1234);
-  join
-  apb.read_check(RegJobBudget, 32'h1234);
+  repeat (3) @(bench.tick);
+  bench.rst_n = 1'b1;
+  apb_write(RegJobBudget, 32'h1234);
+  apb_read_check(RegJobBudget, 32'h1234);
   setup_tables();
   job = new_job(128, 64);
   fill_moving(job);
   run_job(job);
 endtask
 
-// A sink that is ready one cycle in ten, with long stalls
-task automatic test_stream_backpressure();
+// A sink that is ready one bench.cycle in ten, with long stalls
+task test_stream_backpressure();
   tme_job job;
   setup_tables();
   sink.ready_pct = 10;
@@ -247,7 +236,7 @@ task automatic test_stream_backpressure();
 endtask
 
 // Four queued jobs behind a long one, then a push that finds the queue full
-task automatic test_queue_full();
+task test_queue_full();
   tme_program slow;
   tme_job held[$];
   tme_job extra;
@@ -263,28 +252,28 @@ task automatic test_queue_full();
     push_job(job);
     held.push_back(job);
     if (i == 0) begin
-      do apb.read(RegStatus, status); while (!status[0]);
+      do apb_read(RegStatus, status); while (!status[0]);
     end
   end
-  apb.read(RegStatus, status);
+  apb_read(RegStatus, status);
   if (status[4:2] != 4 || !status[5] || status[31:16] != held[0].tag) begin
     tb_fail($sformatf("STATUS 0x%08h with one job running and four queued", status));
   end
   extra = new_job(64, 64);
   fill_moving(extra);
   push_job(extra, 1);
-  apb.read(RegIntStatus, status);
+  apb_read(RegIntStatus, status);
   if (!status[IntOverflow]) tb_fail("INT_STATUS.overflow not set by a push to a full queue");
-  apb.read(RegStatus, status);
+  apb_read(RegStatus, status);
   if (status[4:2] != 4) tb_fail($sformatf("queue count %0d after a refused push", status[4:2]));
-  apb.write(RegIntStatus, 1 << IntOverflow);
-  apb.read_check(RegIntStatus, 0, 1 << IntOverflow);
+  apb_write(RegIntStatus, 1 << IntOverflow);
+  apb_read_check(RegIntStatus, 0, 1 << IntOverflow);
   finish_job(held[4]);
-  apb.read_check(RegStatus, 0);
+  apb_read_check(RegStatus, 0);
 endtask
 
 // Table writes are refused while a job runs or waits
-task automatic test_table_write_busy();
+task test_table_write_busy();
   tme_program slow;
   tme_job job;
   tme_job next;
@@ -298,10 +287,10 @@ task automatic test_table_write_busy();
   // Right after the push the queue or the engine holds the job
   write_lambda(30, 16'h7777, 1);
   write_program(0, program_small(), 1);
-  apb.read_check(RegLambda + 4 * 30, lambda_written[30]);
-  apb.read_check(RegStep, slow[0].low_word());
-  apb.read_check(RegStep + 4, slow[0].high_word());
-  wait (job.records.size() >= 1);
+  apb_read_check(RegLambda + 4 * 30, lambda_written[30]);
+  apb_read_check(RegStep, slow[0].low_word());
+  apb_read_check(RegStep + 4, slow[0].high_word());
+  while (job.records.size() < 1) @(bench.tick);
   write_lambda(12, 16'h0001, 1);
   write_program(3, program_small(), 1);
   next = new_job(128, 64);
@@ -312,7 +301,7 @@ task automatic test_table_write_busy();
 
   // Idle again: the writes are taken
   write_lambda(30, 16'h0123);
-  apb.read_check(RegLambda + 4 * 30, 16'h0123);
+  apb_read_check(RegLambda + 4 * 30, 16'h0123);
   write_program(0, program_small());
   job = new_job(128, 64);
   fill_moving(job);
@@ -320,7 +309,7 @@ task automatic test_table_write_busy();
 endtask
 
 // Every reject reason, and a valid job afterwards
-task automatic test_reject_reasons();
+task test_reject_reasons();
   tme_program bad[$];
   tme_program steps;
   tme_job job;
@@ -487,10 +476,10 @@ task automatic test_reject_reasons();
     finish_job(job);
     if (job.expect_reject) begin
       logic [31:0] status;
-      apb.read(RegIntStatus, status);
+      apb_read(RegIntStatus, status);
       if (!status[IntRejected])
         tb_fail($sformatf("INT_STATUS.rejected not set for job %0d", job.tag));
-      apb.write(RegIntStatus, 1 << IntRejected);
+      apb_write(RegIntStatus, 1 << IntRejected);
     end
   end
 
@@ -502,28 +491,28 @@ task automatic test_reject_reasons();
 endtask
 
 // Abort with the tag rule
-task automatic abort_write(int unsigned tag, bit expect_err = 0);
-  apb.write(RegAbort, tag, expect_err);
+task abort_write(int unsigned tag, bit expect_err = 0);
+  apb_write(RegAbort, tag, expect_err);
 endtask
 
-task automatic wait_abort_done(int unsigned tag, bit stopped);
+task wait_abort_done(int unsigned tag, bit stopped);
   logic [31:0] status;
   logic [31:0] info;
   do begin
-    repeat (10) @(posedge clk);
-    apb.read(RegIntStatus, status);
+    repeat (10) @(bench.tick);
+    apb_read(RegIntStatus, status);
   end while (!status[IntAbortDone]);
-  apb.read(RegAbortInfo, info);
+  apb_read(RegAbortInfo, info);
   if (info[15:0] != tag || info[16] != stopped) begin
     tb_fail($sformatf("ABORT_INFO 0x%08h, expected tag %0d stopped %0b", info, tag, stopped));
   end
-  apb.write(RegIntStatus, 1 << IntAbortDone);
-  repeat (50) @(posedge clk);
-  apb.read(RegIntStatus, status);
+  apb_write(RegIntStatus, 1 << IntAbortDone);
+  repeat (50) @(bench.tick);
+  apb_read(RegIntStatus, status);
   if (status[IntAbortDone]) tb_fail("abort-done raised twice for one ABORT write");
 endtask
 
-task automatic test_abort();
+task test_abort();
   tme_job first;
   tme_job second;
   logic [31:0] status;
@@ -542,9 +531,9 @@ task automatic test_abort();
   fill_moving(second);
   push_job(first);
   push_job(second);
-  wait (first.records.size() >= 2);
+  while (first.records.size() < 2) @(bench.tick);
   abort_write(first.tag);
-  apb.read(RegStatus, status);
+  apb_read(RegStatus, status);
   if (!status[1]) tb_fail($sformatf("STATUS 0x%08h: no abort drain after the ABORT write", status));
   abort_write(first.tag, 1);
   first.aborted = 1;
@@ -559,7 +548,7 @@ task automatic test_abort();
   first = new_job(192, 128);
   fill_moving(first);
   push_job(first);
-  wait (first.records.size() >= 1);
+  while (first.records.size() < 1) @(bench.tick);
   abort_write(first.tag + 1000);
   wait_abort_done(first.tag + 1000, 0);
   finish_job(first);
@@ -572,23 +561,23 @@ task automatic test_abort();
     fill_moving(second);
     push_job(first);
     push_job(second);
-    wait (first.records.size() == first.ctus());
-    repeat (4 * n) @(posedge clk);
+    while (first.records.size() < first.ctus()) @(bench.tick);
+    repeat (4 * n) @(bench.tick);
     abort_write(first.tag);
     do begin
-      apb.read(RegIntStatus, status);
+      apb_read(RegIntStatus, status);
     end while (!status[IntAbortDone]);
-    apb.read(RegAbortInfo, info);
+    apb_read(RegAbortInfo, info);
     if (info[15:0] != first.tag) tb_fail($sformatf("ABORT_INFO 0x%08h names another job", info));
     first.aborted = info[16];
-    apb.write(RegIntStatus, 1 << IntAbortDone);
+    apb_write(RegIntStatus, 1 << IntAbortDone);
     finish_job(second);
     if (second.records.size() != second.ctus()) tb_fail("the abort of an ending job hit the next");
   end
 endtask
 
-// Programs whose candidates overrun the budget, down to a budget of one cycle
-task automatic test_budget_overrun();
+// Programs whose candidates overrun the budget, down to a budget of one bench.cycle
+task test_budget_overrun();
   tme_program  wide;
   int unsigned budgets[5] = '{1, 37, 700, 3000, 20000};
   write_lambda_table();
@@ -605,7 +594,7 @@ task automatic test_budget_overrun();
 endtask
 
 // Register map: identity, reset values, access rules, interrupts and the shadow copy
-task automatic test_registers();
+task test_registers();
   logic [31:0] data;
   logic [31:0] build;
   tme_job job;
@@ -639,52 +628,52 @@ task automatic test_registers();
     TbCfg.Amp,
     2'(TbCfg.Lanes)
   };
-  apb.read_check(RegId, IdValue);
-  apb.read_check(RegBuild, build);
-  foreach (staging[i]) apb.read_check(staging[i], 0);
-  for (int unsigned a = RegShadow; a <= RegShadow + 'h40; a += 4) apb.read_check(a, 0);
-  apb.read_check(RegDoneInfo, 0);
-  apb.read_check(RegRejectInfo, 0);
-  apb.read_check(RegAbortInfo, 0);
+  apb_read_check(RegId, IdValue);
+  apb_read_check(RegBuild, build);
+  foreach (staging[i]) apb_read_check(staging[i], 0);
+  for (int unsigned a = RegShadow; a <= RegShadow + 'h40; a += 4) apb_read_check(a, 0);
+  apb_read_check(RegDoneInfo, 0);
+  apb_read_check(RegRejectInfo, 0);
+  apb_read_check(RegAbortInfo, 0);
 
   // Read-only, write-only and unmapped addresses
-  apb.write(RegId, 32'h0, 1);
-  apb.write(RegStatus, 32'h0, 1);
-  apb.write(RegShadow, 32'h1, 1);
-  apb.read_check(RegId, IdValue);
-  apb.read_check(RegPush, 0);
-  apb.read_check(RegAbort, 0);
-  apb.write(12'h030, 32'h1, 1);
-  apb.read(12'h030, data, 1);
+  apb_write(RegId, 32'h0, 1);
+  apb_write(RegStatus, 32'h0, 1);
+  apb_write(RegShadow, 32'h1, 1);
+  apb_read_check(RegId, IdValue);
+  apb_read_check(RegPush, 0);
+  apb_read_check(RegAbort, 0);
+  apb_write(12'h030, 32'h1, 1);
+  apb_read(12'h030, data, 1);
   if (data != 0) tb_fail($sformatf("unmapped read gave 0x%08h", data));
-  apb.read(12'h2D0, data, 1);
-  apb.write(12'h100 + 4, 32'h1, 1);
+  apb_read(12'h2D0, data, 1);
+  apb_write(12'h100 + 4, 32'h1, 1);
 
   // Staging registers read back with undefined bits zero
-  apb.write(RegJobSize, 32'hFFFF_FFFF);
-  apb.read_check(RegJobSize, 32'h1FFF_1FFF);
-  apb.write(RegJobRange, 32'hFFFF_FFFF);
-  apb.read_check(RegJobRange, 32'h00FF_00FF);
-  apb.write(RegJobBudget, 32'hFFFF_FFFF);
-  apb.read_check(RegJobBudget, 32'h000F_FFFF);
-  apb.write(RegJobCtrl, 32'hFFFF_FFFF);
-  apb.read_check(RegJobCtrl, 32'hFFFF_0F7F);
-  apb.write(RegLambda, 32'hFFFF_FFFF);
-  apb.read_check(RegLambda, 32'h0000_FFFF);
+  apb_write(RegJobSize, 32'hFFFF_FFFF);
+  apb_read_check(RegJobSize, 32'h1FFF_1FFF);
+  apb_write(RegJobRange, 32'hFFFF_FFFF);
+  apb_read_check(RegJobRange, 32'h00FF_00FF);
+  apb_write(RegJobBudget, 32'hFFFF_FFFF);
+  apb_read_check(RegJobBudget, 32'h000F_FFFF);
+  apb_write(RegJobCtrl, 32'hFFFF_FFFF);
+  apb_read_check(RegJobCtrl, 32'hFFFF_0F7F);
+  apb_write(RegLambda, 32'hFFFF_FFFF);
+  apb_read_check(RegLambda, 32'h0000_FFFF);
   reset_block(4);
   tme_model_reset();
 
   // Interrupt enable, level and clear
-  apb.write(RegIntEnable, 1 << IntAbortDone);
+  apb_write(RegIntEnable, 1 << IntAbortDone);
   abort_write(5);
-  repeat (3) @(posedge clk);
-  if (!irq) tb_fail("irq_o low with abort-done set and enabled");
-  apb.write(RegIntEnable, 0);
-  repeat (2) @(posedge clk);
-  if (irq) tb_fail("irq_o high with every interrupt disabled");
-  apb.read_check(RegIntStatus, 1 << IntAbortDone);
-  apb.write(RegIntStatus, 1 << IntAbortDone);
-  apb.read_check(RegIntStatus, 0);
+  repeat (3) @(bench.tick);
+  if (!bench.irq) tb_fail("irq_o low with abort-done set and enabled");
+  apb_write(RegIntEnable, 0);
+  repeat (2) @(bench.tick);
+  if (bench.irq) tb_fail("irq_o high with every interrupt disabled");
+  apb_read_check(RegIntStatus, 1 << IntAbortDone);
+  apb_write(RegIntStatus, 1 << IntAbortDone);
+  apb_read_check(RegIntStatus, 0);
 
   // Shadow copy of a running job
   write_lambda_table();
@@ -693,17 +682,17 @@ task automatic test_registers();
   job = new_job(128, 64);
   fill_moving(job);
   push_job(job);
-  do apb.read(RegStatus, data); while (!data[0]);
-  apb.read_check(RegShadow + 'h00, job.size_word());
-  apb.read_check(RegShadow + 'h04, job.ctrl_word());
-  apb.read_check(RegShadow + 'h08, job.range_word());
-  apb.read_check(RegShadow + 'h0C, job.budget);
-  apb.read_check(RegShadow + 'h10, job.src_base);
-  apb.read_check(RegShadow + 'h18, job.ref_base[0]);
-  apb.read_check(RegShadow + 'h38, job.fout_base);
-  apb.read_check(RegStatus, {16'(job.tag), 16'h0001}, 32'hFFFF_0003);
+  do apb_read(RegStatus, data); while (!data[0]);
+  apb_read_check(RegShadow + 'h00, job.size_word());
+  apb_read_check(RegShadow + 'h04, job.ctrl_word());
+  apb_read_check(RegShadow + 'h08, job.range_word());
+  apb_read_check(RegShadow + 'h0C, job.budget);
+  apb_read_check(RegShadow + 'h10, job.src_base);
+  apb_read_check(RegShadow + 'h18, job.ref_base[0]);
+  apb_read_check(RegShadow + 'h38, job.fout_base);
+  apb_read_check(RegStatus, {16'(job.tag), 16'h0001}, 32'hFFFF_0003);
   finish_job(job);
-  apb.read_check(RegShadow, 0);
-  apb.read_check(RegIntStatus, 1 << IntDone, 1 << IntDone);
-  apb.read_check(RegDoneInfo, {16'h0, 16'(job.tag)});
+  apb_read_check(RegShadow, 0);
+  apb_read_check(RegIntStatus, 1 << IntDone, 1 << IntDone);
+  apb_read_check(RegDoneInfo, {16'h0, 16'(job.tag)});
 endtask

@@ -1,7 +1,7 @@
 // Read and write errors
 
 // One bad row of L0 strip 3: CTUs whose window holds the strip are marked, later ones recover
-task automatic test_read_error_window();
+task test_read_error_window();
   tme_job job;
   logic [31:0] status;
   int unsigned lo;
@@ -10,16 +10,16 @@ task automatic test_read_error_window();
   fill_moving(job);
   lo = job.ref_base[0] + 100 * job.ref_stride[0] + 64 * 3;
   add_read_error(lo, lo + 64);
-  apb.write(RegIntEnable, 1 << IntMarked);
+  apb_write(RegIntEnable, 1 << IntMarked);
   run_job(job);
-  apb.read(RegIntStatus, status);
+  apb_read(RegIntStatus, status);
   if (!status[IntMarked]) tb_fail("INT_STATUS.marked not set after marked CTUs");
-  if (!irq) tb_fail("irq_o low with INT_STATUS.marked set and enabled");
+  if (!bench.irq) tb_fail("irq_o low with INT_STATUS.marked set and enabled");
   check_marked_count(job);
-  apb.write(RegIntStatus, 1 << IntMarked);
-  apb.read_check(RegIntStatus, 0, 1 << IntMarked);
-  @(posedge clk);
-  if (irq) tb_fail("irq_o high after INT_STATUS was cleared");
+  apb_write(RegIntStatus, 1 << IntMarked);
+  apb_read_check(RegIntStatus, 0, 1 << IntMarked);
+  @(bench.tick);
+  if (bench.irq) tb_fail("irq_o high after INT_STATUS was cleared");
 
   // The same picture again with the error gone
   dram.error_ranges.delete();
@@ -29,11 +29,11 @@ task automatic test_read_error_window();
   run_job(job);
 endtask
 
-task automatic check_marked_count(tme_job job);
+task check_marked_count(tme_job job);
   logic [31:0] info;
   int unsigned seen = 0;
   foreach (job.records[i]) seen += job.records[i].header.marked;
-  apb.read(RegDoneInfo, info);
+  apb_read(RegDoneInfo, info);
   if (info[15:0] == job.tag && info[31:16] != seen) begin
     tb_fail($sformatf("DONE_INFO counts %0d marked CTUs, the records %0d", info[31:16], seen));
   end
@@ -46,7 +46,7 @@ endtask
 
 // A strip burst fails with a response 3,000 cycles late; one CTU row, so every strip row
 // is read exactly once and the failing burst's range names only that read
-task automatic test_read_error_late();
+task test_read_error_late();
   tme_job job;
   setup_tables();
   job = new_job(640, 64);
@@ -60,7 +60,7 @@ task automatic test_read_error_late();
 endtask
 
 // Source rows fail in one CTU (SLVERR) and another (DECERR)
-task automatic test_read_error_source();
+task test_read_error_source();
   tme_job job;
   int unsigned lo;
   setup_tables();
@@ -77,7 +77,7 @@ endtask
 
 // A write error response is reported and the job goes on; the memory model stores the data
 // anyway, so the field still compares
-task automatic test_write_error();
+task test_write_error();
   tme_job job;
   logic [31:0] status;
   setup_tables();
@@ -85,16 +85,16 @@ task automatic test_write_error();
   fill_moving(job);
   dram.write_error_ranges.push_back('{job.fout_base + 2 * job.fout_stride,
                                     job.fout_base + 2 * job.fout_stride + 16, AxiRespSlverr});
-  apb.write(RegIntEnable, 1 << IntWriteError);
+  apb_write(RegIntEnable, 1 << IntWriteError);
   run_job(job);
-  apb.read(RegIntStatus, status);
+  apb_read(RegIntStatus, status);
   if (!status[IntWriteError]) tb_fail("INT_STATUS.write-error not set after a SLVERR on B");
-  if (!irq) tb_fail("irq_o low with the write error enabled");
-  apb.write(RegIntStatus, 1 << IntWriteError);
+  if (!bench.irq) tb_fail("irq_o low with the write error enabled");
+  apb_write(RegIntStatus, 1 << IntWriteError);
   dram.write_error_ranges.delete();
   job = new_job(256, 128);
   fill_moving(job);
   run_job(job);
-  apb.read(RegIntStatus, status);
+  apb_read(RegIntStatus, status);
   if (status[IntWriteError]) tb_fail("INT_STATUS.write-error set again without an error");
 endtask

@@ -1,7 +1,7 @@
 // Target measurements: throughput, reference reads and accuracy
 
 // Two CTU rows of a 3840-wide picture, two-step steps, 64 cycles of read latency
-task automatic test_measure_throughput();
+task test_measure_throughput();
   tme_job job;
   real per_ctu;
   int unsigned target = TbCfg.Lanes == 2 ? 3100 : 12500;
@@ -24,7 +24,7 @@ endtask
 
 // Strip bytes per interior CTU, from the L0 read log: a row of CTUs is the run of strip
 // reads that starts at strip 0
-task automatic test_measure_reference_reads();
+task test_measure_reference_reads();
   tme_job job;
   int unsigned strip_bytes;
   int unsigned first_strip = TbCfg.RangeX / 64;
@@ -40,7 +40,7 @@ task automatic test_measure_reference_reads();
   dram_plain(64);
   job = new_job(512, 384);
   fill_moving(job);
-  strip_bytes = 64 * job.bps() * (64 + 2 * TbCfg.RangeY + 8);
+  strip_bytes = 64 * job.bps() * (2 * TbCfg.RangeY + 71);
   dram.clear_statistics();
   dram.log_reads = 1;
   run_job(job);
@@ -96,7 +96,7 @@ task automatic test_measure_reference_reads();
 endtask
 
 // NumPy content with known quarter-sample motion per 16x16 block
-task automatic test_measure_accuracy();
+task test_measure_accuracy();
   string dir;
   string prefix;
   tme_program steps;

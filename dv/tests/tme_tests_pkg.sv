@@ -1,0 +1,53 @@
+// Top-level tests of the block, one task each
+package tme_tests_pkg;
+  import tme_pkg::*;
+  import tme_tb_pkg::*;
+  import tme_tb_check_pkg::*;
+  import tme_tb_env_pkg::*;
+
+  class tme_tests extends tme_env;
+    `include "tme_tests_basic.svh"
+    `include "tme_tests_errors.svh"
+    `include "tme_tests_control.svh"
+    `include "tme_tests_measure.svh"
+
+    task run(string name);
+      env_start(name);
+      case (name)
+        "top_abort": test_abort();
+        "top_apb_first_cycle": test_apb_first_cycle();
+        "top_axi_4k_rows": test_axi_4k_rows();
+        "top_basic_sizes": test_basic_sizes();
+        "top_bottom_row_outside": test_bottom_row_outside();
+        "top_budget_overrun": test_budget_overrun();
+        "top_field_guard_2160": test_field_guard(2160);
+        "top_field_guard_720": test_field_guard(720);
+        "top_flat_content": test_flat_content();
+        "top_measure_accuracy": test_measure_accuracy();
+        "top_measure_reference_reads": test_measure_reference_reads();
+        "top_measure_throughput": test_measure_throughput();
+        "top_narrow_backpressure": test_narrow_backpressure();
+        "top_noise_content": test_noise_content();
+        "top_queue_full": test_queue_full();
+        "top_random_jobs": test_random_jobs();
+        "top_range_edge_predictors": test_range_edge_predictors();
+        "top_read_error_late": test_read_error_late();
+        "top_read_error_source": test_read_error_source();
+        "top_read_error_window": test_read_error_window();
+        "top_registers": test_registers();
+        "top_reject_reasons": test_reject_reasons();
+        "top_reset_mid_traffic": test_reset_mid_traffic();
+        "top_slow_memory_edge": test_slow_memory_edge();
+        "top_stream_backpressure": test_stream_backpressure();
+        "top_table_write_busy": test_table_write_busy();
+        "top_temporal_two_frames": test_temporal_two_frames();
+        "top_testsrc_content": test_testsrc_content();
+        "top_width_not_multiple": test_width_not_multiple();
+        "top_write_error": test_write_error();
+        default: tb_fail($sformatf("unknown test %s", name));
+      endcase
+      env_finish();
+    endtask
+  endclass
+
+endpackage
