@@ -301,11 +301,11 @@ package tme_tb_check_pkg;
           check(e.pu_index == p, at, $sformatf("PU index %0d", e.pu_index));
           check(e.in_picture == in_picture, at, $sformatf("inside flag %0b", e.in_picture));
           check(e.reserved == 0, at, "reserved bits set");
-          if (!lane_enabled(job, lane)) begin
+          if (!lane_enabled(job, lane) || (pu.shape >= 5 && !job.amp)) begin
             check(
                 e.mv_x == 0 && e.mv_y == 0 && e.sad == 0 && e.satd == 0 && e.cost == 0 &&
                   !e.valid && !e.refined && !e.satd_valid,
-                at, "disabled lane carries a result");
+                at, "entry of a disabled lane or feature carries a result");
             continue;
           end
           check(e.valid, at, "valid flag clear");

@@ -83,6 +83,7 @@ package tme_tb_env_pkg;
     bit drain_check = 1;
     logic [7:0] field_fill = 8'h5A;
     longint last_record_cycle;
+    int unsigned drain_checks;
     int unsigned records_ignored;
 
     // Start and end of every test
@@ -114,9 +115,10 @@ package tme_tb_env_pkg;
       end
       void'(layout.check_guards());
       errors = tb_errors + dram.protocol_errors + sink.protocol_errors;
-      $display("records checked %0d, entries checked %0d, marked %0d, budget stops %0d",
-               scoreboard.records_checked, scoreboard.entries_checked, scoreboard.marked_records,
-               scoreboard.budget_stops);
+      $display(
+          "records checked %0d, entries checked %0d, marked %0d, budget stops %0d, drain bounds %0d",
+          scoreboard.records_checked, scoreboard.entries_checked, scoreboard.marked_records,
+          scoreboard.budget_stops, drain_checks);
       $display("TEST %s %s after %0d cycles (%0d errors)", test_name, errors ? "FAILED" : "PASSED",
                bench.cycle, errors);
       if (errors != 0) $error("test %s failed", test_name);
@@ -175,6 +177,7 @@ package tme_tb_env_pkg;
           dram.latency_max <= 64 && dram.ar_ready_pct == 100 && dram.timed_armed.size() == 0 &&
           dram.timed_fired.size() == 0;
       if (!applies) return;
+      drain_checks++;
       if (job.records.size() == 0) begin
         start = job.push_cycle > last_record_cycle ? job.push_cycle : last_record_cycle;
         bound = 2 * bound;

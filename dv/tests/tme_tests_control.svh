@@ -98,6 +98,21 @@ task test_range_edge_predictors();
                        job.width, job.height, dx, dy, 1);
     content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 22, 30);
     run_job(job);
+
+    // The first CTU takes its MVPs from the temporal entries, so some lie beyond the range
+    if (job.records.size() > 0) begin
+      int beyond = 0;
+      for (int unsigned u = 0; u < NumUnits; u++) begin
+        int mvp_x;
+        int mvp_y;
+        decode_mvp(job.records[0].beats[1], u, mvp_x, mvp_y);
+        if ((mvp_x + 2) >>> 2 < -int'(rx) || (mvp_x + 2) >>> 2 >= int'(rx) ||
+            (mvp_y + 2) >>> 2 < -int'(ry) || (mvp_y + 2) >>> 2 >= int'(ry)) begin
+          beyond++;
+        end
+      end
+      if (beyond == 0) tb_fail("no MVP of the first CTU lies beyond the range");
+    end
   end
 endtask
 
@@ -153,6 +168,7 @@ task test_reset_mid_traffic();
   while (job.records.size() < 3) @(bench.tick);
   repeat (37) @(bench.tick);
   $display("reset at cycle %0d with %0d reads outstanding", bench.cycle, dram.outstanding);
+  if (dram.outstanding == 0) tb_fail("no read was outstanding when reset was applied");
 
   // The records seen so far must match the model's first ones
   reset_block(5);
@@ -586,10 +602,14 @@ task test_budget_overrun();
   write_program(0, wide);
   foreach (budgets[i]) begin
     tme_job job = new_job(128, 128);
+    int unsigned stops = 0;
     job.budget = budgets[i];
     fill_moving(job);
     dram_plain(64);
     run_job(job);
+    foreach (job.records[r]) stops += job.records[r].header.budget_stop[0];
+    $display("budget %0d: %0d of %0d CTUs stopped at the budget", job.budget, stops, job.ctus());
+    if (budgets[i] < 20000 && stops != job.ctus()) tb_fail("a CTU did not reach its budget");
   end
 endtask
 
