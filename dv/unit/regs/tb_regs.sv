@@ -671,6 +671,39 @@ module tb_regs #(
     check(ref_reason(words) == 0, "prior best in step 2 judged illegal by the reference");
   endtask
 
+  // Each stride at its minimum is legal and one alignment step below is not. At a width of 4096
+  // every minimum is a multiple of 64: rows of 4096 bytes, 64 QP bytes and 256 field entries.
+  task automatic test_stride_limits();
+    logic [31:0] words[StageWords];
+    int minimum[6];
+    int expected;
+    bit checked;
+    minimum = '{4096, 4096, 4096, 64, 4096, 4096};
+
+    for (int k = 0; k < 6; k++) begin
+      for (int below = 0; below < 2; below++) begin
+        valid_job(words, 400 + 2 * k + below, 0);
+        words[0][12:0] = 13'd4096;
+        words[1][3] = 1'b1;
+        words[1][2:1] = Large ? 2'd2 : 2'd1;
+        for (int s = 0; s < 6; s++) words[5+2*s] = 32'h0000_2000;
+        words[5+2*k] = minimum[k] - 64 * below;
+        checked = !(k == 2 && !Large);
+        expected = (below && checked) ? 4 : 0;
+        check(ref_reason(words) == expected, $sformatf(
+              "stride %0d at %0d: reference gives %0d, test meant %0d",
+              k,
+              words[5+2*k],
+              ref_reason(
+                  words
+              ),
+              expected
+              ));
+        push_and_judge(words, ref_reason(words), 1'b1);
+      end
+    end
+  endtask
+
   // Random jobs against the reference rules
   task automatic test_validation_random(input int count);
     logic [31:0] words[StageWords];
@@ -1186,6 +1219,7 @@ module tb_regs #(
     test_w1c();
     test_irq();
     test_validation();
+    test_stride_limits();
     test_validation_random(150);
     test_tables_busy();
     test_queue();
