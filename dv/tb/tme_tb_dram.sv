@@ -186,7 +186,7 @@ module tme_tb_dram
         state.outstanding++;
         if (state.outstanding > state.outstanding_peak) state.outstanding_peak = state.outstanding;
         if (state.outstanding > TbCfg.RdOutstanding) begin
-          $error("AR: %0d read bursts state.outstanding, the limit is %0d", state.outstanding,
+          $error("AR: %0d read bursts outstanding, the limit is %0d", state.outstanding,
                  TbCfg.RdOutstanding);
           state.protocol_errors++;
         end
@@ -268,6 +268,8 @@ module tme_tb_dram
                 $error("W: write to 0x%08h lies outside every writable buffer", addr + i);
                 state.protocol_errors++;
               end else begin
+                // Data of a burst answered with an error is stored all the same, so that the
+                // written field can still be compared
                 tb_mem_write8(addr + i, beat.data[8*i+:8]);
               end
             end

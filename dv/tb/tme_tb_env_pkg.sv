@@ -7,6 +7,20 @@ package tme_tb_env_pkg;
   class tme_env;
     tme_dram_state dram;
     tme_sink_state sink;
+    string test_name;
+    int unsigned seed;
+    tme_rng rng;
+    tme_content content;
+    tme_layout layout;
+    tme_checker scoreboard;
+    tme_job jobs[$];
+    int unsigned next_tag = 1;
+    int unsigned model_next;
+    longint watchdog_limit = 3_000_000;
+    bit drain_check = 1;
+    logic [7:0] field_fill = 8'h5A;
+    longint last_record_cycle;
+    int unsigned drain_checks;
 
     function new();
       dram = bench.dram;
@@ -69,22 +83,6 @@ package tme_tb_env_pkg;
       end
     endtask
 
-
-    string test_name;
-    int unsigned seed;
-    tme_rng rng;
-    tme_content content;
-    tme_layout layout;
-    tme_checker scoreboard;
-    tme_job jobs[$];
-    int unsigned next_tag = 1;
-    int unsigned model_next;
-    longint watchdog_limit = 3_000_000;
-    bit drain_check = 1;
-    logic [7:0] field_fill = 8'h5A;
-    longint last_record_cycle;
-    int unsigned drain_checks;
-    int unsigned records_ignored;
 
     // Start and end of every test
     task env_start(string name);
