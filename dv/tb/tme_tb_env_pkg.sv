@@ -447,7 +447,7 @@ package tme_tb_env_pkg;
       dram.interleave   = 1;
     endfunction
 
-    // Usual set-up: tables and a steps
+    // Usual set-up: tables and a program
     task setup_tables();
       write_lambda_table();
       write_program(0, program_small());

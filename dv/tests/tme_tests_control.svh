@@ -31,7 +31,7 @@ task test_axi_4k_rows();
   end
 endtask
 
-// Predictors far beyond each edge of a reduced range, with the four-offset steps on the
+// Predictors far beyond each edge of a reduced range, with the four-offset program on the
 // temporal and the MVP start
 task test_range_edge_predictors();
   tme_program four;
@@ -220,7 +220,7 @@ task test_apb_first_cycle();
     end
   end
 
-  // A staging write in the first bench.cycle, then a job
+  // A staging write in the first cycle, then a job
   bench.rst_n = 1'b0;
   tme_model_reset();
   repeat (3) @(bench.tick);
@@ -233,7 +233,7 @@ task test_apb_first_cycle();
   run_job(job);
 endtask
 
-// A sink that is ready one bench.cycle in ten, with long stalls
+// A sink that is ready one cycle in ten, with long stalls
 task test_stream_backpressure();
   tme_job job;
   setup_tables();
@@ -333,7 +333,7 @@ task test_reject_reasons();
   write_lambda_table();
   write_program(0, program_small());
 
-  // Programs 1 to 7 each hold one illegal step; steps 8 has garbage after its last step
+  // Programs 1 to 7 each hold one illegal step; program 8 has garbage after its last step
   steps = program_small();
   steps[0].rate = 3;
   write_program(1, steps);
@@ -592,7 +592,7 @@ task test_abort();
   end
 endtask
 
-// Programs whose candidates overrun the budget, down to a budget of one bench.cycle
+// Programs whose candidates overrun the budget, down to a budget of one cycle
 task test_budget_overrun();
   tme_program  wide;
   int unsigned budgets[5] = '{1, 37, 700, 3000, 20000};

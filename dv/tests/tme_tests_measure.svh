@@ -1,6 +1,6 @@
 // Target measurements: throughput, reference reads and accuracy
 
-// Two CTU rows of a 3840-wide picture, two-step steps, 64 cycles of read latency
+// Two CTU rows of a 3840-wide picture, two-step program, 64 cycles of read latency
 task test_measure_throughput();
   tme_job job;
   real per_ctu;
