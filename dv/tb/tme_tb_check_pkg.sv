@@ -346,6 +346,102 @@ package tme_tb_check_pkg;
       end
     endfunction
 
+    // MVPs of the header from the rule: the left CTU's integer result, the row above's final
+    // 16x16 result, the scaled temporal entry, zero. Left results that were refined do not
+    // show their integer MV, so such units are skipped.
+    function void check_mvps(tme_job job);
+      int unsigned cols = job.ctu_cols();
+      int unsigned quarter_pu[NumUnits];
+      int unsigned shapes = TbCfg.Amp ? 13 : 5;
+      quarter_pu[0] = 0;
+      quarter_pu[1] = TbCfg.PusPerD + TbCfg.PusPerQuarter;
+      quarter_pu[2] = quarter_pu[1];
+      quarter_pu[3] = TbCfg.PusPerD + 3 * TbCfg.PusPerQuarter;
+      quarter_pu[4] = quarter_pu[3];
+      foreach (job.records[r]) begin
+        header_t h = job.records[r].header;
+        if (h.marked) continue;
+        for (int unsigned lane = 0; lane < TbCfg.Lanes; lane++) begin
+          if (!lane_enabled(job, lane)) continue;
+          for (int unsigned u = 0; u < NumUnits; u++) begin
+            int seen_x;
+            int seen_y;
+            int expected_x = 0;
+            int expected_y = 0;
+            bit found = 0;
+            bit skip = 0;
+            int unsigned qx = (u - 1) % 2;
+            int unsigned qy = (u - 1) / 2;
+            decode_mvp(job.records[r].beats[1+lane], u, seen_x, seen_y);
+
+            // Left
+            if (h.cx > 0 && r >= 1 && !job.records[r-1].header.marked) begin
+              entry_fields_t e = decode_entry(
+                  job.records[r-1].beats[3+lane*TbCfg.PusPerLane+quarter_pu[u]]
+              );
+              if (e.refined) skip = 1;
+              expected_x = e.mv_x;
+              expected_y = e.mv_y;
+              found = 1;
+            end
+
+            // Above, from the bottom block row of the CTU row above
+            if (!found && h.cy > 0) begin
+              int unsigned column;
+              if (u == 0) column = (h.cx + 1 < cols) ? 4 * h.cx + 4 : 4 * h.cx + 3;
+              else column = 4 * h.cx + 2 * qx + 1;
+              if (column < job.block_cols() && r >= cols) begin
+                tme_record above = job.records[(h.cy-1)*cols+column/4];
+                if (!above.header.marked) begin
+                  entry_fields_t e = decode_entry(
+                      above.beats[3+lane*TbCfg.PusPerLane+pu16_index(column%4, 3)]
+                  );
+                  expected_x = e.mv_x;
+                  expected_y = e.mv_y;
+                  found = 1;
+                end
+              end
+            end
+
+            // Temporal, scaled by the lane's factor
+            if (!found && job.temporal) begin
+              int unsigned bx = (u == 0) ? 4 * h.cx + 2 : 4 * h.cx + 2 * qx + 1;
+              int unsigned by = (u == 0) ? 4 * h.cy + 2 : 4 * h.cy + 2 * qy + 1;
+              if (bx < job.block_cols() && by < job.block_rows()) begin
+                int unsigned addr = job.fin_base + by * job.fin_stride + 16 * bx;
+                if (tb_mem_read8(addr + 8) >> lane & 1) begin
+                  int vx = sext(
+                      tb_mem_read8(addr + 4 * lane) | (tb_mem_read8(addr + 4 * lane + 1) << 8), 16
+                  );
+                  int vy = sext(
+                      tb_mem_read8(
+                          addr + 4 * lane + 2
+                      ) | (tb_mem_read8(
+                          addr + 4 * lane + 3
+                      ) << 8),
+                      16
+                  );
+                  expected_x = clamp((vx * job.tscale[lane] + 128) >>> 8, -2048, 2047);
+                  expected_y = clamp((vy * job.tscale[lane] + 128) >>> 8, -2048, 2047);
+                  found = 1;
+                end
+              end
+            end
+            if (skip) continue;
+            check(seen_x == expected_x && seen_y == expected_y, $sformatf(
+                  "job %0d CTU (%0d,%0d) lane %0d unit %0d", job.tag, h.cx, h.cy, lane, u),
+                  $sformatf(
+                  "MVP (%0d,%0d), the predictor rule gives (%0d,%0d)",
+                  seen_x,
+                  seen_y,
+                  expected_x,
+                  expected_y
+                  ));
+          end
+        end
+      end
+    endfunction
+
     // The written field against the records of the same job
     function void check_field_against_records(tme_job job);
       foreach (job.records[r]) begin

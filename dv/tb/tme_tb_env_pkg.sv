@@ -397,7 +397,10 @@ package tme_tb_env_pkg;
       job.model_records = records;
       void'(scoreboard.compare_records(job));
       void'(scoreboard.compare_field(job, field_fill));
-      if (!job.aborted) scoreboard.check_field_against_records(job);
+      if (!job.aborted) begin
+        scoreboard.check_field_against_records(job);
+        scoreboard.check_mvps(job);
+      end
       void'(layout.check_guards());
     endtask
 
