@@ -59,6 +59,12 @@ coverage:
 	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
 
+# Every mutant of dv/mutants/table.rst, or with MUTANTS=ci only the units of ci_units.txt
+.PHONY: mutants
+mutants:
+	dv/mutants/run.py --build-hook $(SIM_BUILD) --test-hook $(SIM_TEST) -o $(OUT)/mutants \
+	  $(if $(filter ci,$(MUTANTS)),--ci)
+
 # Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top
 synth-%:
 	rm -rf $(OUT)/synth/$* && mkdir -p $(OUT)/synth/$*

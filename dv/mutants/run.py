@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# Applies each mutant of table.rst to its own copy of rtl/ and runs the test that must catch it
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/table.rst"
+CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "result"]
+KEPT = ("equivalent", "waived")
+
+
+def read_table():
+    rows = []
+    for number, line in enumerate(TABLE.read_text().splitlines()):
+        if line.startswith("   * - "):
+            rows.append({"cells": [line[7:]], "lines": [number]})
+        elif line.startswith("     - ") and rows:
+            rows[-1]["cells"].append(line[7:])
+            rows[-1]["lines"].append(number)
+    result = []
+    for row in rows[1:]:
+        entry = dict(zip(COLUMNS, (re.sub(r"^``(.*)``$", r"\1", cell) for cell in row["cells"])))
+        entry["result_line"] = row["lines"][-1]
+        result.append(entry)
+    return result
+
+
+def strip_comment(text):
+    position = text.find("//")
+    return (text if position < 0 else text[:position]).strip()
+
+
+def prepare(folder):
+    """Copies rtl/ and links dv/ and tools/ beside it, so every file list resolves to the copy"""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    for name in ("dv", "tools"):
+        (folder / name).symlink_to(os.path.relpath(ROOT / name, folder))
+
+
+def apply(folder, row):
+    """Replaces the row's line in the copy; the nearest line with the old text if it has moved"""
+    path = folder / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    wanted = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if strip_comment(text) == row["old"]]
+    if not matches:
+        return None
+    target = min(matches, key=lambda n: abs(n - wanted))
+    indent = re.match(r"\s*", lines[target]).group()
+    lines[target] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return target + 1
+
+
+def run_test(folder, hook, name, stage, timeout):
+    """Runs one line of the test list through a simulator hook; returns its exit code or None"""
+    output = f"{stage}-{name}"
+    environment = dict(os.environ, JOBS="1", TEST_TIMEOUT=str(timeout))
+    subprocess.run(["dv/run_tests.sh", "-s", hook, "-o", output, "-n", name], cwd=folder,
+                   env=environment, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    code = folder / output / name / "rc"
+    return int(code.read_text()) if code.exists() else None
+
+
+def prove(folder, row):
+    """Runs the row's equivalence proof, with gold/ linked to the unchanged RTL"""
+    (folder / "gold").symlink_to(os.path.relpath(ROOT / "rtl", folder))
+    proof = f"dv/mutants/equiv/{row['id']}.eqy"
+    jobs = os.environ.get("JOBS", str(os.cpu_count()))
+    result = subprocess.run(["eqy", "-f", "-j", jobs, proof], cwd=folder,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    return "equivalent" if result.returncode == 0 else "not proved"
+
+
+def verdict(folder, row, args):
+    line = apply(folder, row)
+    if line is None:
+        return "line gone", None
+    built = run_test(folder, args.build_hook, row["test"], "check", args.timeout)
+    if built is None:
+        return "no test", line
+    if built != 0:
+        return "not built", line
+    if row["result"].startswith("equivalent"):
+        return prove(folder, row), line
+    code = run_test(folder, args.test_hook, row["test"], "run", args.timeout)
+    if code == 0:
+        return "survived", line
+    if code == 124:
+        return "timed out", line
+    return "killed", line
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-hook", required=True, help="compiles one test without running it")
+    parser.add_argument("--test-hook", required=True, help="compiles and runs one test")
+    parser.add_argument("-o", "--out", default="build/mutants")
+    parser.add_argument("--ci", action="store_true", help="only the units of ci_units.txt")
+    parser.add_argument("--fill", action="store_true", help="write the results into table.rst")
+    parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per run")
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    started = time.monotonic()
+    out = pathlib.Path(args.out).resolve()
+    rows = read_table()
+    if args.ci:
+        units = {line.split("#")[0].strip() for line in CI_UNITS.read_text().splitlines()}
+        rows = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("no mutants selected", file=sys.stderr)
+        return 1
+
+    # Every test must pass on the unchanged RTL, or its kills mean nothing
+    base = out / "base"
+    prepare(base)
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(int(os.environ.get("JOBS", os.cpu_count()))) as pool:
+        clean = dict(zip(tests, pool.map(
+            lambda name: run_test(base, args.test_hook, name, "run", args.timeout), tests)))
+
+        def one(row):
+            if clean[row["test"]] is None:
+                return "no test", None
+            if clean[row["test"]] != 0:
+                return "test fails unmutated", None
+            folder = out / row["id"]
+            prepare(folder)
+            return verdict(folder, row, args)
+
+        results = list(pool.map(one, rows))
+
+    failures = 0
+    report = []
+    for row, (result, line) in zip(rows, results):
+        waived = row["result"].startswith("waived") and result in ("survived", "timed out")
+        accepted = result in ("killed", "equivalent") or waived
+        failures += not accepted
+        moved = f" (now line {line})" if line and line != int(row["line"]) else ""
+        note = " (waived)" if waived else "" if accepted else "  <-- not accepted"
+        report.append(f"{row['id']:4} {row['unit']:7} {row['test']:18} {result}{moved}{note}")
+    names = ["killed", "survived", "not built"]
+    names += sorted({result for result, _ in results} - set(names))
+    report.append(", ".join(f"{sum(result == name for result, _ in results)} {name}"
+                            for name in names)
+                  + f" of {len(rows)} mutants in {time.monotonic() - started:.0f} s")
+    print("\n".join(report))
+    (out / "results.txt").write_text("\n".join(report) + "\n")
+
+    if args.fill:
+        lines = TABLE.read_text().splitlines()
+        for row, (result, _) in zip(rows, results):
+            if not row["result"].startswith(KEPT):
+                lines[row["result_line"]] = "     - " + result
+        TABLE.write_text("\n".join(lines) + "\n")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
