@@ -14,7 +14,7 @@ static int error_room;
 
 void tb_mem_init(unsigned int bytes) {
   free(image);
-  image = calloc(bytes ? bytes : 1, 1);
+  image = (uint8_t *)calloc(bytes ? bytes : 1, 1);
   image_bytes = image ? bytes : 0;
 }
 
@@ -44,10 +44,10 @@ void tme_model_error_range(unsigned int lo, unsigned int hi) {
   if (hi <= lo) return;
   if (error_count == error_room) {
     int room = error_room ? 2 * error_room : 16;
-    uint64_t *new_lo = realloc(error_lo, sizeof(uint64_t) * (size_t)room);
+    uint64_t *new_lo = (uint64_t *)realloc(error_lo, sizeof(uint64_t) * (size_t)room);
     if (!new_lo) return;
     error_lo = new_lo;
-    uint64_t *new_hi = realloc(error_hi, sizeof(uint64_t) * (size_t)room);
+    uint64_t *new_hi = (uint64_t *)realloc(error_hi, sizeof(uint64_t) * (size_t)room);
     if (!new_hi) return;
     error_hi = new_hi;
     error_room = room;

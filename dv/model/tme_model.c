@@ -126,7 +126,7 @@ void tme_model_apb_write(unsigned int offset, unsigned int value) {
     }
     if (queue_tail == queue_room) {
       int room = queue_room ? 2 * queue_room : 16;
-      tme_stage_t *grown = realloc(queue, sizeof(tme_stage_t) * (size_t)room);
+      tme_stage_t *grown = (tme_stage_t *)realloc(queue, sizeof(tme_stage_t) * (size_t)room);
       if (!grown) return;
       queue = grown;
       queue_room = room;
@@ -258,8 +258,8 @@ void tme_plane_load(tme_plane_t *plane, uint32_t base, uint32_t stride, int widt
   plane->width = width;
   plane->height = height;
   plane->pitch = pitch;
-  plane->trunc = malloc(samples);
-  plane->full = want_full ? malloc(sizeof(uint16_t) * samples) : NULL;
+  plane->trunc = (uint8_t *)malloc(samples);
+  plane->full = want_full ? (uint16_t *)malloc(sizeof(uint16_t) * samples) : NULL;
 
   /* Picture area */
   for (int y = 0; y < height; y++) {
@@ -305,7 +305,7 @@ void tme_plane_load(tme_plane_t *plane, uint32_t base, uint32_t stride, int widt
   for (int phase = 0; phase < 4; phase++) {
     int px = phase & 1;
     int py = phase >> 1;
-    plane->decimated[phase] = malloc((size_t)(pitch / 2) * (size_t)(rows / 2));
+    plane->decimated[phase] = (uint8_t *)malloc((size_t)(pitch / 2) * (size_t)(rows / 2));
     for (int y = 0; y < rows / 2; y++)
       for (int x = 0; x < pitch / 2; x++)
         plane->decimated[phase][(size_t)y * (size_t)(pitch / 2) + (size_t)x] =

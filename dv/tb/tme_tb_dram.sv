@@ -361,7 +361,8 @@ axi_ax_t
   else $error("W changed or dropped before WREADY");
 
   a_rready :
-  assert property (@(posedge clk_i) rst_ni |-> axi_req_i.r_ready)
+  // RREADY comes from a register and rises at the first edge after reset
+  assert property (@(posedge clk_i) rst_ni && $past(rst_ni) |-> axi_req_i.r_ready)
   else $error("RREADY is low outside reset");
 
 endmodule
