@@ -491,7 +491,7 @@ def main():
     # Round robin over the units, the datapath half starting where the control half ended
     drawn = []
     start = 0
-    for kind, count in (("control", args.count // 2), ("datapath", args.count - args.count // 2)):
+    for kind, count in (("control", args.count - args.count // 2), ("datapath", args.count // 2)):
         position = start
         while count and any(pools.get((unit, kind)) for unit in units):
             pool = pools.get((units[position % len(units)], kind))
