@@ -41,7 +41,7 @@ task test_bottom_row_outside();
     if (job.records[r].header.cy == job.ctu_rows() - 1 && !job.records[r].header.marked) begin
       for (int p = 0; p < TbCfg.PusPerLane; p++) begin
         entry_fields_t e = decode_entry(job.records[r].beats[3+p]);
-        if (64 * (job.ctu_rows() - 1) + e.mv_y / 4 < job.height) begin
+        if (e.valid && 64 * (job.ctu_rows() - 1) + e.mv_y / 4 < job.height) begin
           tb_fail($sformatf(
                   "bottom-row PU %0d has MV y %0d, which reaches into the picture", p, e.mv_y));
         end
