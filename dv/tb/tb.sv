@@ -17,6 +17,8 @@ module tb;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic block_rst_n;
+  logic dut_rst_n;
   logic irq;
 
   always #HalfPeriod clk = ~clk;
@@ -25,15 +27,20 @@ module tb;
   // After that the tests set bench.rst_n, which is applied at the next rising edge.
   initial begin
     rst_n = 1'b1;
+    block_rst_n = 1'b1;
     #1 rst_n = 1'b0;
     forever begin
       @(posedge clk);
       bench.cycle++;
       bench.irq = irq;
       rst_n <= bench.rst_n;
+      block_rst_n <= bench.block_rst_n;
       ->bench.tick;
     end
   end
+
+  // The block can also be reset alone, with memory and sink running on
+  assign dut_rst_n = rst_n && block_rst_n;
 
   // Block under test and its surroundings
   apb_req_t apb_req;
@@ -46,7 +53,7 @@ module tb;
 `ifdef TME_BUILD_LARGE
   tme_top_large dut (
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(dut_rst_n),
       .apb_req_i(apb_req),
       .apb_rsp_o(apb_rsp),
       .axi_req_o(axi_req),
@@ -58,7 +65,7 @@ module tb;
 `else
   tme_top_small dut (
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(dut_rst_n),
       .apb_req_i(apb_req),
       .apb_rsp_o(apb_rsp),
       .axi_req_o(axi_req),
@@ -71,7 +78,7 @@ module tb;
 
   tme_tb_apb apb (
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(dut_rst_n),
       .apb_req_o(apb_req),
       .apb_rsp_i(apb_rsp)
   );
@@ -83,6 +90,7 @@ module tb;
   ) dram (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .master_rst_ni(dut_rst_n),
       .axi_req_i(axi_req),
       .axi_rsp_o(axi_rsp)
   );
@@ -95,7 +103,7 @@ module tb;
   );
 
   always @(posedge clk) begin
-    if (!rst_n && irq) $error("irq_o high in reset");
+    if (!dut_rst_n && irq) $error("irq_o high in reset");
   end
 
   // Test selection

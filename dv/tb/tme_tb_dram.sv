@@ -9,6 +9,7 @@ module tme_tb_dram
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
+    input  logic     master_rst_ni,
     input  axi_req_t axi_req_i,
     output axi_rsp_t axi_rsp_o
 );
@@ -325,7 +326,7 @@ module tme_tb_dram
 
   // Ports in reset
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!master_rst_ni) begin
       if (axi_req_i.ar_valid || axi_req_i.aw_valid || axi_req_i.w_valid || axi_req_i.r_ready ||
           axi_req_i.b_ready) begin
         $error("AXI: a valid or ready is high in reset (ar %b aw %b w %b rready %b bready %b)",
@@ -339,7 +340,7 @@ module tme_tb_dram
   property p_stable(logic valid, logic ready, logic [$bits(
 axi_ax_t
 )-1:0] payload);
-    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+    @(posedge clk_i) disable iff (!master_rst_ni) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -353,7 +354,7 @@ axi_ax_t
   else $error("AW changed or dropped before AWREADY");
 
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!master_rst_ni)
                    axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid &&
                    $stable(
       axi_req_i.w
@@ -362,7 +363,7 @@ axi_ax_t
 
   a_rready :
   // RREADY comes from a register and rises at the first edge after reset
-  assert property (@(posedge clk_i) rst_ni && $past(rst_ni) |-> axi_req_i.r_ready)
+  assert property (@(posedge clk_i) master_rst_ni && $past(master_rst_ni) |-> axi_req_i.r_ready)
   else $error("RREADY is low outside reset");
 
 endmodule

@@ -760,6 +760,7 @@ package tme_tb_pkg;
     longint cycle;
     bit irq;
     bit rst_n;
+    bit block_rst_n = 1'b1;
     mailbox #(tme_apb_request) apb = new();
     tme_dram_state dram = new();
     tme_sink_state sink = new();

@@ -197,6 +197,39 @@ task test_reset_mid_traffic();
   run_job(job);
 endtask
 
+// Software's reset without the memory side: abort, wait for abort-done with the queue empty,
+// then reset the block alone while the memory model and the sink run on
+task test_abort_then_reset();
+  tme_job job;
+  logic [31:0] data;
+  setup_tables();
+  dram_plain(150);
+  job = new_job(320, 128);
+  fill_moving(job);
+  push_job(job);
+  while (job.records.size() < 2) @(bench.tick);
+  abort_write(job.tag);
+  job.aborted = 1;
+  wait_abort_done(job.tag, 1);
+  finish_job(job);
+  apb_read_check(RegStatus, 0);
+  if (dram.outstanding != 0) tb_fail("reads outstanding after abort-done");
+
+  bench.block_rst_n = 1'b0;
+  repeat (5) @(bench.tick);
+  bench.block_rst_n = 1'b1;
+  tme_model_reset();
+  apb_read(RegId, data);
+  if (data != IdValue) tb_fail($sformatf("ID 0x%08h after reset", data));
+
+  // A whole job after the block's own reset
+  setup_tables();
+  dram_plain(20);
+  job = new_job(192, 128);
+  fill_moving(job);
+  run_job(job);
+endtask
+
 // The first access after reset ends is served with no wait state. Reset is applied at the
 // next edge, which is also the one that starts the setup phase of a request made now.
 task test_apb_first_cycle();
