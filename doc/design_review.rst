@@ -1,0 +1,157 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. A second review of the plan later
+added four cases. Every finding below held for the plan, and each has its fix
+in the design or the specification and a test or run that covers it. The
+"Status" column says what has been run. A test marked planned does not exist
+yet, and a test marked failing is in the known-issues list of the README.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - 1
+     - Refinement of CTU m needs 4 columns in the strip fetched for CTU m+1.
+       With two 10-bit references and 100 cycles of read latency the fetch
+       takes about 3,000 cycles and the search of m ends after 1,620, so
+       refinement would read the old slot contents.
+     - high
+     - A landed bit per ring slot and lane. Refinement starts a CTU only when
+       every strip of its window has landed. Strips outside the picture count
+       as landed.
+     - Refinement is not built yet, so nothing reads the extra columns. The
+       landed bits gate the search window today, covered by
+       ``top_slow_memory_edge`` (slow memory, best MV at the range edge).
+       The refinement case is planned with refinement.
+   * - 2
+     - In a 128x128 picture CTU 2 (row 1) would start its search before CTU 0's
+       line-buffer entries are written, and from 129 to 256 wide the outcome
+       would depend on sink back-pressure.
+     - high
+     - The search of (cx, cy) waits for the line-buffer writes of (cx, cy-1)
+       and (cx+1, cy-1). Valid bits are cleared at job start.
+     - ``top_narrow_backpressure`` in both builds (64, 128, 192 and 256 wide,
+       random sink back-pressure, bit-exact against the model), and the
+       line-buffer wait in ``mvp_small`` and ``mvp_large``. Passing.
+   * - 3
+     - A source error on CTU k left garbage integer results that seeded CTU
+       k+1's left predictor, and a strip error returning after the CTU left
+       the fetch stage was never marked.
+     - high
+     - Error bits per ring slot, ORed into the CTU's mark. Marked CTUs export
+       their results as unavailable to every predictor.
+     - ``top_read_error_window``, ``top_read_error_late`` and
+       ``top_read_error_source`` in both builds, against the model. Passing.
+   * - 4
+     - At 3840x2160 the bottom CTU row covers block rows 132 to 135 but the
+       field has 135 rows, so 3,840 bytes past the buffer were overwritten
+       every frame (1280x720 wrote three rows too many).
+     - high
+     - The field is ceil(W/16) x ceil(H/16) entries, and only block rows and
+       columns holding picture samples are read or written.
+     - ``top_field_guard_2160`` and ``top_field_guard_720`` in both builds,
+       with guard bytes after the field checked unchanged. Passing.
+   * - 5
+     - With one PU at a time and a 10 to 14 cycle pipeline, refinement takes
+       1,968 + 127 x L, about 3,300 cycles, above the 3,137-cycle period.
+     - high
+     - Two PU groups interleaved, and a cycle-exact schedule in the
+       specification.
+     - Throughput run of the large build with refinement. Planned with
+       refinement.
+   * - 6
+     - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
+       1,088 cycles instead of 272.
+     - high
+     - Four independent 8x8 block slots per cycle (sixteen 4x4), each with its
+       own PU and phase.
+     - Throughput run and the refinement unit test measuring cycles per CTU.
+       Planned with refinement.
+   * - 7
+     - A temporal start at x = -140 with offsets 0 and 1 clamps both to -128,
+       so odd x near the edge was never visited. Clamping before the offset
+       puts 127 + 1 out of range.
+     - medium
+     - The offset is added first, then the point is clamped to the nearest
+       in-range point of the same parity in each axis.
+     - ``seq_small`` and ``seq_large`` (random programs against an independent
+       lattice model) and ``top_range_edge_predictors`` in both builds
+       (four-offset program with predictors beyond each edge). Passing.
+   * - 8
+     - A 128-byte row at 10 bits can cross 4 KB: base 0x8000_0040 and stride
+       7,680 put strip 31's row 0 at 0x8000_0FC0 to 0x8000_103F.
+     - medium
+     - tme_rd splits such a row into two bursts reserved and issued together.
+     - AXI assertions on 4 KB crossing in the testbench and in tme_rd,
+       ``rd_split_small`` and ``rd_split_large`` with the case's base and
+       stride, and ``top_axi_4k_rows`` in both builds (10-bit rows in the
+       large build). Passing.
+   * - 9
+     - Strip rows are 128-byte bursts at 10 bits, so 16 outstanding reads hold
+       2 KB, and two-reference 4K60 would hold only up to about 100 cycles of
+       read latency.
+     - medium
+     - The read engine allows 64 row bursts in flight, which restores the
+       requirements' 8 KB (and 4 KB in the small build). See also case B2.
+     - ``rd_limit_small`` and ``rd_limit_large`` check the 64 bursts in
+       flight. The throughput run at rising read latency is planned with
+       refinement, because the figure only means something with it.
+   * - 10
+     - A quarter has one start point per step but four independently moving
+       16x16 PUs, so a rate-2 first step caps accuracy near 82%.
+     - medium
+     - The accuracy program's first step is rate 1 over +/-48, and the budget
+       field is 20 bits wide.
+     - ``top_measure_accuracy`` in both builds, printing every miss. It fails
+       and is a known issue until refinement is built, because the true MVs
+       are quarter-sample.
+   * - B1
+     - In the large build a strip error seen only by refinement's extra
+       columns would mark CTU m either before or after CTU m+1 picked its left
+       predictor, depending on memory timing, so a valid CTU's results could
+       not be predicted.
+     - high
+     - A CTU's mark is settled from every strip of its refinement window, used
+       whether or not refinement is enabled, before the next CTU picks its
+       predictors. tme_win issues marks in raster order and the next token
+       only after.
+     - ``top_read_error_window`` puts the error in one strip, which lies only
+       in the refinement window of two of the CTUs it marks. Passing in both
+       builds, bit-exact with the model.
+   * - B2
+     - 16 outstanding 128-byte row bursts hold 2 KB, so at 200 cycles of
+       latency two 10-bit references need about 5,860 cycles per CTU against
+       3,137.
+     - high
+     - 64 row bursts in flight in both builds, with landing space reserved for
+       all of them, which keeps the requirements' bytes in flight.
+     - ``rd_limit_small`` and ``rd_limit_large``. The large build throughput
+       run at rising latency is planned with refinement.
+   * - B3
+     - After a reset of the block alone in mid-traffic, read data still held
+       by the interconnect was taken as the next job's samples, and a cut-off
+       write burst took its missing beats from the next job.
+     - medium
+     - The specification allows a reset in mid-traffic only together with the
+       AXI path and the stream sink, and otherwise only after abort-done with
+       the queue empty.
+     - ``top_reset_mid_traffic`` (reset with the memory model and sink, then a
+       new job) and ``top_abort_then_reset`` (abort, abort-done, reset of the
+       block alone, new job) in both builds. Passing.
+   * - B4
+     - An abort meant for job A that arrived just after A ended stopped the
+       queued job B, and an abort with nothing running gave no abort-done.
+     - medium
+     - ABORT carries the job tag and acts only on a running job with that tag.
+       Every accepted ABORT write raises abort-done, with a bit that says
+       whether a job was stopped.
+     - ``regs_small`` and ``regs_large`` (tag rule, abort meeting the job end,
+       abort with nothing running) and ``top_abort`` in both builds. Passing.
