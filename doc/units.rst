@@ -296,3 +296,182 @@ Packs records, writes the motion field, and reports job end.
    * - record_done_o, job_end_o, marked_o, wr_err_o, idle_o
      - out
      - Pulses and level to tme_regs and tme_top
+
+tme_fme
+-------
+
+One per lane. tme_fme takes each searched CTU from the search-to-output queue,
+copies the lane's integer results out of tme_mvp, refines the 2Nx2N PUs and the
+cheapest split of every CU of 16 and above, and hands the CTU on to tme_out
+with a result buffer that tme_out reads through the same ports it would use on
+tme_mvp. With the job's refinement flag clear the copy is all it does, so the
+integer results pass through unchanged.
+
+Datapath
+~~~~~~~~
+
+The datapath has Cfg.FmeRate / 64 block slots (four in the large build, one in
+the small one). Every cycle a slot takes one 8x8 region of one PU at one
+quarter-sample position, interpolates it with the HEVC filter (horizontal pass
+over 15 rows, then vertical), subtracts it from the source and forms the
+region's SAD and Hadamard SATD. A region is an 8x8 area anchored at the PU's
+top-left corner. PUs with a side of 4 or 12 use the same regions with a mask of
+the 4x4 blocks that lie inside the PU, and their SATD is the sum of the masked
+4x4 transforms. Regions of the same cycle can belong to different PUs and
+positions, so an 8x8 PU fills a slot as well as a 64x64 one.
+
+Each slot has its own patch buffer and loader. A region's patch is the 16x16
+reference block at the PU's integer MV, from 4 samples left and above the
+region to 4 right and below its far edge (the 8-tap halo plus one sample each
+way for the fractional neighbours), and the region's 8x8 source block. The
+loader reads one 16-sample reference row and one 8-sample source row per cycle,
+so a region takes 16 cycles to load. Patches are kept for three groups: the one waiting for its quarter
+step, the one in its half step and the one being loaded. A group's patches are
+loaded once its CU words have been copied, and a buffer is reused when the
+winners of its group have been written.
+
+Groups and steps
+~~~~~~~~~~~~~~~~
+
+The PUs of a CTU are refined in 22 groups. Every group has a fixed number of
+regions, R, whatever split the integer costs chose, and a split that needs
+fewer regions leaves the rest of its share idle.
+
+.. list-table:: Groups in order
+   :header-rows: 1
+
+   * - Group
+     - PUs
+     - R, large
+     - R, small
+   * - D 64
+     - 64x64 2Nx2N
+     - 64
+     - 64
+   * - D 64 split
+     - Both PUs of the 64x64 CU's split
+     - 64
+     - 64
+   * - Qk 32
+     - 32x32 2Nx2N of quarter k
+     - 16
+     - 16
+   * - Qk 32 split
+     - Both PUs of the 32x32 CU's split
+     - 16
+     - 16
+   * - Qk 16
+     - Four 16x16 2Nx2N
+     - 16
+     - 16
+   * - Qk 16 split
+     - Both PUs of each 16x16 CU's split (AMP needs 6 regions per CU)
+     - 24
+     - 16
+   * - Qk 8
+     - Sixteen 8x8 2Nx2N
+     - 16
+     - 16
+
+The two D groups come first, then the five groups of Q0, Q1, Q2 and Q3. The D
+PUs are the first in the copy, so the loader can start on the largest groups
+after 13 (large) or 5 (small) copied entries and hide their load behind the
+rest of the copy. A group runs a half step (the 9 half-sample positions) and later a
+quarter step (the 8 quarter-sample neighbours of each PU's half-sample
+winner). A step is position-major. For every position in turn the regions are
+dealt to the slots in order, region r to slot r mod S, so a step of a group
+takes T = ceil(R / S) cycles per position, 9T for the half step and 8T for the
+quarter step.
+
+The winner of a half step is known only after the filter, transform, sum and
+compare pipeline, which is 12 cycles deep. We therefore interleave the groups
+so that each group's quarter step follows the half step of the next group:
+
+``H(0) H(1) Q(0) H(2) Q(1) H(3) Q(2) ... H(21) Q(20) Q(21)``
+
+The shortest step is 8 x 4 = 32 cycles in the large build and 128 in the small
+one, more than the pipeline depth, so the slots never wait for a winner. A half
+step also waits until every patch of its group has been loaded. Loading group
+g + 2 starts when the quarter step of group g - 1 frees its buffer.
+
+Final predictions
+~~~~~~~~~~~~~~~~~
+
+In builds with bi-prediction, each 2Nx2N group runs a third pass of one
+position, its final MV, one group late, and streams the prediction to tme_bi.
+The pass takes 256 / S = 64 cycles per CTU in the large build. tme_bi is not
+built in this revision, and the pass is not issued.
+
+Cycles per CTU
+~~~~~~~~~~~~~~
+
+The slots need 17 x 120 = 2,040 cycles per CTU in the large build and
+17 x 448 = 7,616 in the small one. A step also spends one cycle to latch the
+half-sample winners before it starts. One loader per slot needs 16 cycles per
+region, which is as much as the slots need for the region's 17 positions, so
+refinement is bound by the loader and not by the datapath. The unit testbench
+measures the cycles from the token's acceptance to the offer to tme_out:
+
+.. list-table:: Refinement cycles per CTU and lane
+   :header-rows: 1
+
+   * - Job
+     - Large
+     - Small
+   * - Refinement on
+     - 2,811
+     - 9,357
+   * - Refinement off (copy only)
+     - 341
+     - 173
+   * - CTU period
+     - 3,137
+     - 12,549
+
+The cycles depend only on the build and the job's refinement flag, never on
+the content, the chosen splits or the AMP flag, because a region that a split
+leaves idle still takes its load and issue cycles. The two lanes of the large
+build therefore finish every CTU in the same cycle. A loader that reads two reference rows a cycle would
+make refinement bound by the datapath (about 2,150 and 7,900 cycles). That
+needs a second row read per strip slot of the ring, which tme_win does not
+have.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - tok_valid_i, tok_ready_o, tok_i, info_i
+     - in, out, in, in
+     - Searched CTU and the lane's ``search_info_t``
+   * - mark_valid_i, mark_i
+     - in
+     - Settled marks. A CTU starts only after its own mark, when every strip
+       of its refinement window has landed
+   * - up_addr_o, up_res_i, up_release_o
+     - out, in, out
+     - Result read port of the lane's tme_mvp
+   * - ref_rd_en_o[S], ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
+     - out, out, out, in
+     - 16 reference samples from picture position (x, y), one cycle later.
+       Positions outside the picture read the nearest edge sample
+   * - src_rd_en_o[S], src_rd_x_o, src_rd_y_o, src_rd_data_i
+     - out, out, out, in
+     - 8 source samples of the CTU from (x, y), one cycle later
+   * - out_valid_o, out_ready_i, out_tok_o, out_info_o
+     - out, in, out, out
+     - Refined CTU to tme_out
+   * - res_addr_i, res_o, res_release_i
+     - in, out, in
+     - Result read port for tme_out, ``pu_result_t`` one cycle after the
+       address
+   * - refined_o
+     - out
+     - The CTU offered on out_valid_o was refined (header bit 62)
+   * - idle_o
+     - out
+     - No CTU in progress and nothing offered, for the abort drain

@@ -23,6 +23,13 @@ rtl/tme_seq_move.sv
 rtl/tme_seq.sv
 rtl/tme_mvp_track.sv
 rtl/tme_mvp.sv
+rtl/tme_fme_pkg.sv
+rtl/tme_fme_interp.sv
+rtl/tme_fme_satd.sv
+rtl/tme_fme_slot.sv
+rtl/tme_fme_load.sv
+rtl/tme_fme_track.sv
+rtl/tme_fme.sv
 rtl/tme_regs_check.sv
 rtl/tme_regs.sv
 rtl/tme_out_rec.sv

@@ -1,0 +1,423 @@
+// Unit testbench of tme_fme, checked against the reference model's refinement
+module tb_fme #(
+    parameter bit Large = 1'b0
+);
+  import tme_pkg::*;
+  import tme_fme_pkg::*;
+
+  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam int Slots = Cfg.FmeRate / 64;
+  localparam int Bits = Cfg.SampleBits;
+  localparam int PusLane = Cfg.PusPerLane;
+  localparam int Width = 200;
+  localparam int Height = 136;
+  localparam int Stride = 512;
+  localparam int SrcBase = 'h1000;
+  localparam int RefBase = 'h100000;
+  localparam int TimeoutCycles = 400_000;
+
+  import "DPI-C" function void tb_mem_init(input int unsigned bytes);
+  import "DPI-C" function void tb_mem_write8(
+    input int unsigned addr,
+    input int unsigned value
+  );
+  import "DPI-C" function void tb_fme_setup(
+    input int build_large,
+    input int width,
+    input int height,
+    input int bit10,
+    input int range_x,
+    input int range_y,
+    input int amp
+  );
+  import "DPI-C" function void tb_fme_planes(
+    input int unsigned src_base,
+    input int unsigned ref_base,
+    input int unsigned stride
+  );
+  import "DPI-C" function void tb_fme_entry(
+    input int p,
+    input int mv_x,
+    input int mv_y,
+    input int sad,
+    input int cost
+  );
+  import "DPI-C" function void tb_fme_mvp(
+    input int unit,
+    input int x,
+    input int y
+  );
+  import "DPI-C" function void tb_fme_refine(
+    input int cx,
+    input int cy,
+    input int lambda
+  );
+  import "DPI-C" function int tb_fme_result(
+    input int p,
+    input int field
+  );
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  job_t job;
+  logic job_start;
+  logic abort;
+  logic tok_valid;
+  logic tok_ready;
+  ctu_token_t tok;
+  search_info_t info;
+  logic mark_valid;
+  mark_t mark;
+  logic [PuIndexBits-1:0] up_addr;
+  pu_result_t up_res;
+  logic up_release;
+  logic [Slots-1:0] ref_rd_en;
+  logic signed [Slots-1:0][13:0] ref_rd_x;
+  logic signed [Slots-1:0][13:0] ref_rd_y;
+  logic [Slots-1:0][PatchSide-1:0][Bits-1:0] ref_rd_data;
+  logic [Slots-1:0] src_rd_en;
+  logic [Slots-1:0][5:0] src_rd_x;
+  logic [Slots-1:0][5:0] src_rd_y;
+  logic [Slots-1:0][BlockSide-1:0][Bits-1:0] src_rd_data;
+  logic out_valid;
+  logic out_ready;
+  ctu_token_t out_tok;
+  search_info_t out_info;
+  logic refined;
+  logic [PuIndexBits-1:0] res_addr;
+  pu_result_t res;
+  logic res_release;
+  logic idle;
+
+  tme_fme #(
+      .Cfg (Cfg),
+      .Lane(0)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_i        (job),
+      .job_start_i  (job_start),
+      .abort_i      (abort),
+      .tok_valid_i  (tok_valid),
+      .tok_ready_o  (tok_ready),
+      .tok_i        (tok),
+      .info_i       (info),
+      .mark_valid_i (mark_valid),
+      .mark_i       (mark),
+      .up_addr_o    (up_addr),
+      .up_res_i     (up_res),
+      .up_release_o (up_release),
+      .ref_rd_en_o  (ref_rd_en),
+      .ref_rd_x_o   (ref_rd_x),
+      .ref_rd_y_o   (ref_rd_y),
+      .ref_rd_data_i(ref_rd_data),
+      .src_rd_en_o  (src_rd_en),
+      .src_rd_x_o   (src_rd_x),
+      .src_rd_y_o   (src_rd_y),
+      .src_rd_data_i(src_rd_data),
+      .out_valid_o  (out_valid),
+      .out_ready_i  (out_ready),
+      .out_tok_o    (out_tok),
+      .out_info_o   (out_info),
+      .refined_o    (refined),
+      .res_addr_i   (res_addr),
+      .res_o        (res),
+      .res_release_i(res_release),
+      .idle_o       (idle)
+  );
+
+  always #1 clk = !clk;
+
+  // Pictures
+  int unsigned src_pic[Height][Width];
+  int unsigned ref_pic[Height][Width];
+
+  function automatic int clamp(int v, int low, int high);
+    return v < low ? low : (v > high ? high : v);
+  endfunction
+
+  // Window and source read ports, edge replicas outside the picture
+  always @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      ref_rd_data[slot] <= 'x;
+      src_rd_data[slot] <= 'x;
+      if (ref_rd_en[slot]) begin
+        for (int i = 0; i < PatchSide; i++) begin
+          ref_rd_data[slot][i] <= Bits'(ref_pic[clamp(int'($signed(ref_rd_y[slot])), 0, Height-1)][
+                                        clamp(int'($signed(ref_rd_x[slot]))+i, 0, Width-1)]);
+        end
+      end
+      if (src_rd_en[slot]) begin
+        for (int i = 0; i < BlockSide; i++) begin
+          src_rd_data[slot][i] <=
+              Bits'(src_pic[clamp(64*int'(tok_held.ctu_y)+int'(src_rd_y[slot]), 0, Height-1)][
+                    clamp(64*int'(tok_held.ctu_x)+int'(src_rd_x[slot])+i, 0, Width-1)]);
+        end
+      end
+    end
+  end
+
+  // Integer results of the lane, read by address as from tme_mvp
+  pu_result_t integer_res[PusLane];
+  ctu_token_t tok_held;
+  int releases;
+
+  always @(posedge clk) begin
+    up_res <= integer_res[up_addr];
+    if (up_release && rst_n) releases <= releases + 1;
+  end
+
+  // Stimulus
+  int seed;
+  int errors;
+  int checked;
+  int refined_pus;
+  int range_x;
+  int range_y;
+  int bit10;
+  int amp;
+  int lambda;
+
+  function automatic int draw(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  task automatic make_pictures(int flat);
+    int max_value = bit10 ? 1023 : 255;
+    for (int y = 0; y < Height; y++) begin
+      for (int x = 0; x < Width; x++) begin
+        int base = (3 * x + 5 * y + ((x * y) >> 4)) % (max_value + 1);
+        ref_pic[y][x] = flat ? max_value / 2 : clamp(base + draw(-20, 20), 0, max_value);
+        src_pic[y][x] = flat ? max_value / 2 : clamp(
+            int'(ref_pic[clamp(
+                y+3, 0, Height-1
+            )][clamp(
+                x-5, 0, Width-1
+            )]) + draw(
+                -12, 12
+            ),
+            0,
+            max_value
+        );
+        if (!flat && draw(0, 99) == 0) src_pic[y][x] = draw(0, max_value);
+      end
+    end
+    for (int y = 0; y < Height; y++) begin
+      for (int x = 0; x < Width; x++) begin
+        int unsigned s_addr = SrcBase + (bit10 ? 2 : 1) * x + Stride * y;
+        int unsigned r_addr = RefBase + (bit10 ? 2 : 1) * x + Stride * y;
+        tb_mem_write8(s_addr, src_pic[y][x] & 255);
+        tb_mem_write8(r_addr, ref_pic[y][x] & 255);
+        if (bit10) begin
+          tb_mem_write8(s_addr + 1, src_pic[y][x] >> 8);
+          tb_mem_write8(r_addr + 1, ref_pic[y][x] >> 8);
+        end
+      end
+    end
+    tb_fme_planes(SrcBase, RefBase, Stride);
+  endtask
+
+  task automatic start_job(int refine, int flat);
+    bit10 = Large ? draw(0, 1) : 0;
+    amp = Large ? draw(0, 1) : 0;
+    range_x = draw(1, 4) == 1 ? Cfg.RangeX : draw(8, Cfg.RangeX);
+    range_y = draw(1, 4) == 1 ? Cfg.RangeY : draw(8, Cfg.RangeY);
+    tb_fme_setup(int'(Large), Width, Height, bit10, range_x, range_y, amp);
+    make_pictures(flat);
+    job = '0;
+    job.width = 13'(Width);
+    job.height = 13'(Height);
+    job.bit10 = 1'(bit10);
+    job.num_refs = 2'd1;
+    job.refine = 1'(refine);
+    job.amp = 1'(amp);
+    job.range_x = 8'(range_x);
+    job.range_y = 8'(range_y);
+    job.ctu_cols = 7'((Width + 63) / 64);
+    job.ctu_rows = 6'((Height + 63) / 64);
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+  endtask
+
+  // One CTU: integer results, predictors, mark and token, then the check
+  task automatic run_ctu(int cx, int cy, int refine, int edge_mvs);
+    int start_cycle;
+    int cycles;
+    lambda = draw(0, 3) == 0 ? 0 : draw(1, 3000);
+    info = '0;
+    info.lambda = LambdaBits'(lambda);
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      int x = draw(-4 * range_x, 4 * range_x - 4);
+      int y = draw(-4 * range_y, 4 * range_y - 4);
+      info.mvp[unit].x = QmvBits'(x);
+      info.mvp[unit].y = QmvBits'(y);
+      tb_fme_mvp(unit, x, y);
+    end
+    for (int p = 0; p < PusLane; p++) begin
+      int mx = edge_mvs && draw(
+          0, 1
+      ) ? (draw(
+          0, 1
+      ) ? range_x - 1 : -range_x) : draw(
+          -range_x, range_x - 1
+      );
+      int my = edge_mvs && draw(
+          0, 1
+      ) ? (draw(
+          0, 1
+      ) ? range_y - 1 : -range_y) : draw(
+          -range_y, range_y - 1
+      );
+      int sad = draw(0, 60000);
+      int cost = draw(0, 3) == 0 ? 1000 : draw(0, 2000);
+      integer_res[p] = '0;
+      integer_res[p].mv.x = QmvBits'(4 * mx);
+      integer_res[p].mv.y = QmvBits'(4 * my);
+      integer_res[p].sad = SadBits'(sad);
+      integer_res[p].cost = CostBits'(cost);
+      tb_fme_entry(p, 4 * mx, 4 * my, sad, cost);
+    end
+    if (refine) tb_fme_refine(cx, cy, lambda);
+
+    tok = '0;
+    tok.ctu_x = 6'(cx);
+    tok.ctu_y = 6'(cy);
+    tok_held = tok;
+    mark = '0;
+    mark.ctu_x = 6'(cx);
+    mark.ctu_y = 6'(cy);
+    @(negedge clk);
+    mark_valid = 1'b1;
+    @(negedge clk);
+    mark_valid = 1'b0;
+    tok_valid  = 1'b1;
+    while (!tok_ready) @(negedge clk);
+    start_cycle = cycle;
+    @(negedge clk);
+    tok_valid = 1'b0;
+
+    while (!out_valid) @(negedge clk);
+    cycles = cycle - start_cycle;
+    $display("tb_fme: CTU (%0d,%0d) refine %0d bit10 %0d amp %0d: %0d cycles", cx, cy, refine,
+             bit10, amp, cycles);
+    if (refined !== 1'(refine)) begin
+      $error("tb_fme: refined flag %0b, expected %0d", refined, refine);
+      errors++;
+    end
+    if (out_tok !== tok_held) begin
+      $error("tb_fme: token changed");
+      errors++;
+    end
+    repeat (draw(0, 20)) @(negedge clk);
+    out_ready = 1'b1;
+    @(negedge clk);
+    out_ready = 1'b0;
+    check_results(refine);
+    res_release = 1'b1;
+    @(negedge clk);
+    res_release = 1'b0;
+  endtask
+
+  task automatic check_results(int refine);
+    for (int q = 0; q < PusLane; q++) begin
+      res_addr = PuIndexBits'(q);
+      @(negedge clk);
+      begin
+        int want[7];
+        int got [7];
+        if (refine) begin
+          for (int field = 0; field < 7; field++) want[field] = tb_fme_result(q, field);
+        end else begin
+          want = '{
+              int'(integer_res[q].mv.x),
+              int'(integer_res[q].mv.y),
+              int'(integer_res[q].sad),
+              0,
+              int'(integer_res[q].cost),
+              0,
+              0
+          };
+        end
+        got = '{
+            int'(res.mv.x),
+            int'(res.mv.y),
+            int'(res.sad),
+            int'(res.satd),
+            int'(res.cost),
+            int'(res.refined),
+            int'(res.satd_valid)
+        };
+        refined_pus += want[5];
+        checked++;
+        if (got != want) begin
+          errors++;
+          if (errors < 20) begin
+            $error(
+                "tb_fme: PU %0d got mv (%0d,%0d) sad %0d satd %0d cost %0d r %0d v %0d, want mv (%0d,%0d) sad %0d satd %0d cost %0d r %0d v %0d",
+                q, got[0], got[1], got[2], got[3], got[4], got[5], got[6], want[0], want[1],
+                want[2], want[3], want[4], want[5], want[6]);
+          end
+        end
+      end
+    end
+  endtask
+
+  int cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    string scenario;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
+    void'($value$plusargs("seed=%d", seed));
+    tb_mem_init(32'h0020_0000);
+    job_start = 1'b0;
+    abort = 1'b0;
+    tok_valid = 1'b0;
+    mark_valid = 1'b0;
+    out_ready = 1'b0;
+    res_release = 1'b0;
+    res_addr = '0;
+    releases = 0;
+    errors = 0;
+    checked = 0;
+    refined_pus = 0;
+    cycle = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    start_job(1, 0);
+    run_ctu(0, 0, 1, 0);
+    run_ctu(3, 1, 1, 1);
+    run_ctu(1, 2, 1, 1);
+    if (scenario == "long") begin
+      start_job(1, 1);
+      run_ctu(2, 2, 1, 0);
+      start_job(1, 0);
+      run_ctu(3, 2, 1, 1);
+    end
+    start_job(0, 0);
+    run_ctu(2, 0, 0, 0);
+
+    if (releases != (scenario == "long" ? 6 : 4)) begin
+      $error("tb_fme: %0d upstream releases", releases);
+      errors++;
+    end
+    if (refined_pus == 0) begin
+      $error("tb_fme: no PU was refined");
+      errors++;
+    end
+    $display("tb_fme: %0d entries checked, %0d refined, %0d errors", checked, refined_pus, errors);
+    if (errors != 0) $error("tb_fme: FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (TimeoutCycles) @(posedge clk);
+    $error("tb_fme: timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,108 @@
+// HEVC luma interpolation of one 8x8 block from its 15x15 window
+module tme_fme_interp
+  import tme_pkg::*;
+  import tme_fme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    localparam int unsigned Bits = Cfg.SampleBits
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            bit10_i,
+    input  logic                                            valid_i,
+    input  logic [WindowSide-1:0][WindowSide-1:0][Bits-1:0] window_i,
+    input  logic [           1:0]                           frac_x_i,
+    input  logic [           1:0]                           frac_y_i,
+    output logic                                            valid_o,
+    output logic [ BlockSide-1:0][ BlockSide-1:0][Bits-1:0] pred_o
+);
+
+  localparam int unsigned Taps = 8;
+
+  typedef logic signed [17:0] inter_t;
+
+  // Horizontal pass over every window row. Phase 0 passes the sample scaled
+  // by 64, so the vertical pass needs no special case.
+  logic                                   valid_h_q;
+  logic   [           1:0]                frac_y_q;
+  inter_t [WindowSide-1:0][BlockSide-1:0] horizontal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_h_q <= 1'b0;
+    end else begin
+      valid_h_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      frac_y_q <= frac_y_i;
+      for (int row = 0; row < WindowSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          logic signed [Taps-1:0][17:0] samples;
+          logic signed [23:0] sum;
+          for (int tap = 0; tap < Taps; tap++) samples[tap] = 18'(window_i[row][col+tap]);
+          sum = luma_filter(frac_x_i, samples);
+          horizontal_q[row][col] <= inter_t'(bit10_i ? sum >>> 2 : sum);
+        end
+      end
+    end
+  end
+
+  // Vertical pass, back to 14-bit precision
+  logic                                             valid_v_q;
+  logic signed [BlockSide-1:0][BlockSide-1:0][17:0] vertical_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_v_q <= 1'b0;
+    end else begin
+      valid_v_q <= valid_h_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_h_q) begin
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          logic signed [Taps-1:0][17:0] samples;
+          logic signed [23:0] sum;
+          for (int tap = 0; tap < Taps; tap++) samples[tap] = horizontal_q[row+tap][col];
+          sum = luma_filter(frac_y_q, samples);
+          vertical_q[row][col] <= 18'(sum >>> 6);
+        end
+      end
+    end
+  end
+
+  // Rounding to sample precision and clip
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_v_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_v_q) begin
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          logic signed [17:0] rounded;
+          rounded = bit10_i ? ($signed(vertical_q[row][col]) + 18'sd8) >>>
+              4 : ($signed(vertical_q[row][col]) + 18'sd32) >>> 6;
+          if (rounded < 0) pred_o[row][col] <= '0;
+          else if (rounded > 18'((1 << (bit10_i ? 10 : 8)) - 1))
+            pred_o[row][col] <= Bits'((1 << (bit10_i ? 10 : 8)) - 1);
+          else pred_o[row][col] <= Bits'(rounded);
+        end
+      end
+    end
+  end
+
+  a_frac_x :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(frac_x_i))
+  else $error("tme_fme_interp: unknown phase");
+
+endmodule

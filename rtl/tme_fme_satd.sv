@@ -1,0 +1,170 @@
+// SAD and Hadamard SATD of one 8x8 region, or of its masked 4x4 blocks
+module tme_fme_satd
+  import tme_pkg::*;
+  import tme_fme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    localparam int unsigned Bits = Cfg.SampleBits
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          valid_i,
+    input  logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] src_i,
+    input  logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] pred_i,
+    input  logic [          3:0]                          mask_i,
+    input  logic                                          quad_i,
+    output logic                                          valid_o,
+    output logic [         19:0]                          satd_o,
+    output logic [         17:0]                          sad_o
+);
+
+  typedef logic signed [19:0] coef_t;
+  typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
+
+  // Differences, masked, and the 4x4 transform of every quarter. The first two
+  // butterfly stages of the 8x8 transform are exactly these 4x4 transforms.
+  logic          valid_1_q;
+  logic          quad_1_q;
+  block_t        four_q;
+  logic   [15:0] sad_1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_1_q <= 1'b0;
+    end else begin
+      valid_1_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      block_t m;
+      logic [15:0] sad;
+      sad = '0;
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          logic covered;
+          covered = mask_i[2*(row/4)+(col/4)];
+          m[row][col] = covered ? coef_t'($signed({1'b0, src_i[row][col]})) -
+              coef_t'($signed({1'b0, pred_i[row][col]})) : '0;
+          sad += 16'(m[row][col] < 0 ? -m[row][col] : m[row][col]);
+        end
+      end
+      for (int span = 1; span < 4; span *= 2) begin
+        for (int row = 0; row < BlockSide; row++) begin
+          for (int col = 0; col < BlockSide; col++) begin
+            if ((col & span) == 0) begin
+              coef_t a;
+              coef_t b;
+              a = m[row][col];
+              b = m[row][col+span];
+              m[row][col] = a + b;
+              m[row][col+span] = a - b;
+            end
+          end
+        end
+      end
+      for (int span = 1; span < 4; span *= 2) begin
+        for (int row = 0; row < BlockSide; row++) begin
+          if ((row & span) == 0) begin
+            for (int col = 0; col < BlockSide; col++) begin
+              coef_t a;
+              coef_t b;
+              a = m[row][col];
+              b = m[row+span][col];
+              m[row][col] = a + b;
+              m[row+span][col] = a - b;
+            end
+          end
+        end
+      end
+      four_q   <= m;
+      quad_1_q <= quad_i;
+      sad_1_q  <= sad;
+    end
+  end
+
+  // Last 8x8 stage and magnitudes
+  logic          valid_2_q;
+  logic          quad_2_q;
+  logic   [15:0] sad_2_q;
+  block_t        four_abs_q;
+  block_t        eight_abs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_2_q <= 1'b0;
+    end else begin
+      valid_2_q <= valid_1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_1_q) begin
+      block_t m;
+      m = four_q;
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < 4; col++) begin
+          coef_t a;
+          coef_t b;
+          a = m[row][col];
+          b = m[row][col+4];
+          m[row][col] = a + b;
+          m[row][col+4] = a - b;
+        end
+      end
+      for (int row = 0; row < 4; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          coef_t a;
+          coef_t b;
+          a = m[row][col];
+          b = m[row+4][col];
+          m[row][col] = a + b;
+          m[row+4][col] = a - b;
+        end
+      end
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) begin
+          four_abs_q[row][col]  <= four_q[row][col] < 0 ? -four_q[row][col] : four_q[row][col];
+          eight_abs_q[row][col] <= m[row][col] < 0 ? -m[row][col] : m[row][col];
+        end
+      end
+      quad_2_q <= quad_1_q;
+      sad_2_q  <= sad_1_q;
+    end
+  end
+
+  // Sums, normalized as in HM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_2_q) begin
+      logic [23:0] eight;
+      logic [23:0] four;
+      eight = '0;
+      four  = '0;
+      for (int quad = 0; quad < 4; quad++) begin
+        logic [23:0] sum;
+        sum = '0;
+        for (int row = 0; row < 4; row++) begin
+          for (int col = 0; col < 4; col++) begin
+            sum += 24'(four_abs_q[4*(quad/2)+row][4*(quad%2)+col]);
+          end
+        end
+        four += (sum + 24'd1) >> 1;
+      end
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) eight += 24'(eight_abs_q[row][col]);
+      end
+      satd_o <= 20'(quad_2_q ? four : (eight + 24'd2) >> 2);
+      sad_o  <= 18'(sad_2_q);
+    end
+  end
+
+endmodule

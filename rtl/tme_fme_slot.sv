@@ -1,0 +1,153 @@
+// One block slot: patch buffer, interpolation and SATD of one region a cycle
+module tme_fme_slot
+  import tme_pkg::*;
+  import tme_fme_pkg::*;
+#(
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    parameter type tag_t = logic,
+    parameter int unsigned Depth = 48,
+    localparam int unsigned Bits = Cfg.SampleBits,
+    localparam int unsigned AddrBits = $clog2(Depth),
+    localparam int unsigned PatchBits = (PatchSide * PatchSide + BlockSide * BlockSide) * Bits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bit10_i,
+
+    // Patch writes from the loader
+    input logic                 wr_en_i,
+    input logic [ AddrBits-1:0] wr_addr_i,
+    input logic [PatchBits-1:0] wr_data_i,
+
+    // Issue
+    input logic                valid_i,
+    input logic [AddrBits-1:0] addr_i,
+    input logic [         5:0] offset_i,
+    input logic [         3:0] mask_i,
+    input logic                quad_i,
+    input tag_t                tag_i,
+
+    output logic        valid_o,
+    output logic [19:0] satd_o,
+    output logic [17:0] sad_o,
+    output tag_t        tag_o
+);
+
+  localparam int unsigned Latency = 7;
+
+  typedef logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_t;
+  typedef logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] block_t;
+
+  logic [PatchBits-1:0] rd_data;
+
+  tme_ram_1r1w #(
+      .Depth(Depth),
+      .Width(PatchBits)
+  ) u_patches (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .rd_en_i  (valid_i),
+      .rd_addr_i(addr_i),
+      .rd_data_o(rd_data)
+  );
+
+  // Side data waits for the patch read
+  logic                                              valid_q;
+  logic   [           5:0]                           offset_q;
+  logic   [           3:0]                           mask_q;
+  logic                                              quad_q;
+  patch_t                                            patch;
+  block_t                                            source;
+  logic   [WindowSide-1:0][WindowSide-1:0][Bits-1:0] window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      offset_q <= offset_i;
+      mask_q   <= mask_i;
+      quad_q   <= quad_i;
+    end
+  end
+
+  assign patch  = rd_data[PatchSide*PatchSide*Bits-1:0];
+  assign source = rd_data[PatchBits-1-:BlockSide*BlockSide*Bits];
+
+  // The window starts one sample later in an axis whose offset is not negative
+  always_comb begin
+    logic start_x;
+    logic start_y;
+    start_x = !offset_q[2];
+    start_y = !offset_q[5];
+    for (int row = 0; row < WindowSide; row++) begin
+      for (int col = 0; col < WindowSide; col++) begin
+        window[row][col] = patch[row+int'(start_y)][col+int'(start_x)];
+      end
+    end
+  end
+
+  // Source and mask follow the filter
+  block_t [2:0] source_q;
+  logic [2:0][3:0] mask_d_q;
+  logic [2:0] quad_d_q;
+
+  always_ff @(posedge clk_i) begin
+    source_q <= {source_q[1:0], source};
+    mask_d_q <= {mask_d_q[1:0], mask_q};
+    quad_d_q <= {quad_d_q[1:0], quad_q};
+  end
+
+  logic   interp_valid;
+  block_t pred;
+
+  tme_fme_interp #(
+      .Cfg(Cfg)
+  ) u_interp (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .bit10_i (bit10_i),
+      .valid_i (valid_q),
+      .window_i(window),
+      .frac_x_i(offset_q[1:0]),
+      .frac_y_i(offset_q[4:3]),
+      .valid_o (interp_valid),
+      .pred_o  (pred)
+  );
+
+  tme_fme_satd #(
+      .Cfg(Cfg)
+  ) u_satd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(interp_valid),
+      .src_i  (source_q[2]),
+      .pred_i (pred),
+      .mask_i (mask_d_q[2]),
+      .quad_i (quad_d_q[2]),
+      .valid_o(valid_o),
+      .satd_o (satd_o),
+      .sad_o  (sad_o)
+  );
+
+  // Tag
+  tag_t [Latency-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[Latency-2:0], tag_i};
+    end
+  end
+
+  assign tag_o = tag_q[Latency-1];
+
+endmodule
