@@ -1,8 +1,9 @@
 // Absolute-difference array and 4x4 sub-SAD tree of one lane. The array sums
-// |src - ref| over every 4x4 block into an 8x8 grid of sub-SADs, which the
-// small build fills one 16x16 quadrant per pass. Once the grid is complete, we
-// form the 8x8 sums, then the halves and strips of the 16x16 and 32x32 CUs,
-// and finally every PU of the unit, one adder stage per register.
+// |src - ref| along the four-sample rows of every 4x4 block, and the next stage
+// adds the rows into an 8x8 grid of sub-SADs, which the small build fills one
+// 16x16 quadrant per pass. Once the grid is complete, we form the 8x8 sums, then
+// the halves and strips of the 16x16 and 32x32 CUs, and finally every PU of the
+// unit, one adder stage per register.
 module tme_sad
   import tme_pkg::*;
 #(
@@ -20,13 +21,13 @@ module tme_sad
     input logic      [Cfg.SadDim-1:0][Cfg.SadDim-1:0][TruncBits-1:0] sad_ref_i,
     input logic      [Cfg.SadDim-1:0][Cfg.SadDim-1:0][TruncBits-1:0] sad_src_i,
 
-    // Exactly Latency (4) cycles after the last pass, in PU order
+    // Exactly Latency (5) cycles after the last pass, in PU order
     output logic                                              pu_valid_o,
     output cand_tag_t                                         pu_tag_o,
     output logic      [Cfg.PusPerQuarter-1:0][RawSadBits-1:0] pu_sad_o
 );
 
-  localparam int unsigned Latency = 4;
+  localparam int unsigned Latency = 5;
 
   // Geometry in 4x4 blocks
   localparam int unsigned GridDim = QuarterSize / 4;
@@ -38,6 +39,7 @@ module tme_sad
 
   // Widths from the largest SAD of each area
   localparam int unsigned MaxDiff = 2 ** TruncBits - 1;
+  localparam int unsigned RowBits = $clog2(4 * MaxDiff + 1);
   localparam int unsigned SubBits = $clog2(16 * MaxDiff + 1);
   localparam int unsigned Sum8Bits = $clog2(64 * MaxDiff + 1);
   localparam int unsigned Half16Bits = $clog2(128 * MaxDiff + 1);
@@ -46,6 +48,7 @@ module tme_sad
   localparam int unsigned Sum32Bits = $clog2(1024 * MaxDiff + 1);
 
   typedef logic [TruncBits-1:0] sample_t;
+  typedef logic [RowBits-1:0] row_t;
   typedef logic [SubBits-1:0] sub_t;
   typedef logic [Sum8Bits-1:0] sum8_t;
   typedef logic [Half16Bits-1:0] half16_t;
@@ -58,7 +61,10 @@ module tme_sad
   cand_tag_t [Latency:1] tag_q;
 
   sample_t [Cfg.SadDim-1:0][Cfg.SadDim-1:0] abs_diff;
-  sub_t [Cfg.SadDim-1:0][PassDim-1:0] row_sad;
+  row_t [Cfg.SadDim-1:0][PassDim-1:0] row_sad;
+  logic row_valid_q;
+  logic [1:0] row_pass_q;
+  row_t [Cfg.SadDim-1:0][PassDim-1:0] row_sad_q;
   sub_t [PassDim-1:0][PassDim-1:0] block_sad;
   sub_t [GridDim-1:0][GridDim-1:0] sub_q;
 
@@ -102,7 +108,7 @@ module tme_sad
     end
   end
 
-  // Stage 1: absolute differences and 4x4 sums
+  // Stage 1: absolute differences and row sums
   always_comb begin
     for (int y = 0; y < Cfg.SadDim; y++) begin
       for (int x = 0; x < Cfg.SadDim; x++) begin
@@ -115,25 +121,40 @@ module tme_sad
   always_comb begin
     for (int y = 0; y < Cfg.SadDim; y++) begin
       for (int bx = 0; bx < PassDim; bx++) begin
-        row_sad[y][bx] = (sub_t'(abs_diff[y][4*bx]) + sub_t'(abs_diff[y][4*bx+1])) +
-            (sub_t'(abs_diff[y][4*bx+2]) + sub_t'(abs_diff[y][4*bx+3]));
+        row_sad[y][bx] = (row_t'(abs_diff[y][4*bx]) + row_t'(abs_diff[y][4*bx+1])) +
+            (row_t'(abs_diff[y][4*bx+2]) + row_t'(abs_diff[y][4*bx+3]));
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= sad_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sad_valid_i) begin
+      row_pass_q <= sad_pass_i;
+      row_sad_q  <= row_sad;
+    end
+  end
+
+  // Stage 2: 4x4 sums, each pass writing its own quadrant of the grid
   always_comb begin
     for (int by = 0; by < PassDim; by++) begin
       for (int bx = 0; bx < PassDim; bx++) begin
-        block_sad[by][bx] = (row_sad[4*by][bx] + row_sad[4*by+1][bx]) +
-            (row_sad[4*by+2][bx] + row_sad[4*by+3][bx]);
+        block_sad[by][bx] = (sub_t'(row_sad_q[4*by][bx]) + sub_t'(row_sad_q[4*by+1][bx])) +
+            (sub_t'(row_sad_q[4*by+2][bx]) + sub_t'(row_sad_q[4*by+3][bx]));
       end
     end
   end
 
-  // Each pass writes its own quadrant of the grid
   always_ff @(posedge clk_i) begin
     for (int pass = 0; pass < Cfg.SadPasses; pass++) begin
-      if (sad_valid_i && sad_pass_i == 2'(pass)) begin
+      if (row_valid_q && row_pass_q == 2'(pass)) begin
         for (int by = 0; by < PassDim; by++) begin
           for (int bx = 0; bx < PassDim; bx++) begin
             sub_q[PassDim*(pass>>1)+by][PassDim*(pass&1)+bx] <= block_sad[by][bx];
@@ -143,9 +164,9 @@ module tme_sad
     end
   end
 
-  // Stage 2: 8x8 sums
+  // Stage 3: 8x8 sums
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
+    if (valid_q[2]) begin
       for (int y = 0; y < 4; y++) begin
         for (int x = 0; x < 4; x++) begin
           sum8_q[y][x] <= (sum8_t'(sub_q[2*y][2*x]) + sum8_t'(sub_q[2*y][2*x+1])) +
@@ -153,10 +174,10 @@ module tme_sad
         end
       end
     end
-    if (valid_q[2]) begin
+    if (valid_q[3]) begin
       sum8_d_q <= sum8_q;
     end
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       sum8_dd_q <= sum8_d_q;
     end
   end
@@ -176,13 +197,13 @@ module tme_sad
     sum8_t [3:0] rows_d_q;
     sum8_t [3:0] cols_d_q;
 
-    // Stage 2 and 3: quarter strips for AMP
+    // Stage 3 and 4: quarter strips for AMP
     if (Cfg.Amp) begin : g_strips
       sum8_t [3:0] rows_q;
       sum8_t [3:0] cols_q;
 
       always_ff @(posedge clk_i) begin
-        if (valid_q[1]) begin
+        if (valid_q[2]) begin
           for (int k = 0; k < 4; k++) begin
             rows_q[k] <= (sum8_t'(sub_q[Row4+k][Col4]) + sum8_t'(sub_q[Row4+k][Col4+1])) +
                 (sum8_t'(sub_q[Row4+k][Col4+2]) + sum8_t'(sub_q[Row4+k][Col4+3]));
@@ -190,7 +211,7 @@ module tme_sad
                 (sum8_t'(sub_q[Row4+2][Col4+k]) + sum8_t'(sub_q[Row4+3][Col4+k]));
           end
         end
-        if (valid_q[2]) begin
+        if (valid_q[3]) begin
           rows_d_q <= rows_q;
           cols_d_q <= cols_q;
         end
@@ -200,9 +221,9 @@ module tme_sad
       assign cols_d_q = '0;
     end
 
-    // Stage 3: halves and whole
+    // Stage 4: halves and whole
     always_ff @(posedge clk_i) begin
-      if (valid_q[2]) begin
+      if (valid_q[3]) begin
         top_q <= half16_t'(sum8_q[Row8][Col8]) + half16_t'(sum8_q[Row8][Col8+1]);
         bottom_q <= half16_t'(sum8_q[Row8+1][Col8]) + half16_t'(sum8_q[Row8+1][Col8+1]);
         left_q <= half16_t'(sum8_q[Row8][Col8]) + half16_t'(sum8_q[Row8+1][Col8]);
@@ -212,7 +233,7 @@ module tme_sad
       end
     end
 
-    // Stage 4: PUs
+    // Stage 5: PUs
     tme_sad_pus #(
         .Cfg      (Cfg),
         .StripBits(Sum8Bits),
@@ -232,10 +253,10 @@ module tme_sad
     assign whole16[cu] = whole_q;
   end
 
-  // Stage 3: quarter strips of the 32x32 CU for AMP
+  // Stage 4: quarter strips of the 32x32 CU for AMP
   if (Cfg.Amp) begin : g_strips32
     always_ff @(posedge clk_i) begin
-      if (valid_q[2]) begin
+      if (valid_q[3]) begin
         for (int k = 0; k < 4; k++) begin
           rows32_q[k] <= (sum16_t'(sum8_q[k][0]) + sum16_t'(sum8_q[k][1])) +
               (sum16_t'(sum8_q[k][2]) + sum16_t'(sum8_q[k][3]));
@@ -249,7 +270,7 @@ module tme_sad
     assign cols32_q = '0;
   end
 
-  // Stage 4: PUs of the 32x32 CU
+  // Stage 5: PUs of the 32x32 CU
   assign top32 = half32_t'(whole16[0]) + half32_t'(whole16[1]);
   assign bottom32 = half32_t'(whole16[2]) + half32_t'(whole16[3]);
   assign left32 = half32_t'(whole16[0]) + half32_t'(whole16[2]);
@@ -274,7 +295,7 @@ module tme_sad
   );
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       pu16_q <= pu16;
       pu32_q <= pu32;
     end
