@@ -51,6 +51,9 @@ module tme_mvp
   localparam int unsigned ResultDepth = 2 * PusLane;
   localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
   localparam int unsigned ScaledBits = 2 * QmvBits;
+  localparam int unsigned FactorHalfBits = QmvBits / 2;
+  localparam int unsigned LowBits = QmvBits + FactorHalfBits + 1;
+  localparam int unsigned HighBits = QmvBits + FactorHalfBits;
   localparam logic [5:0] MaxQp = 6'(NumQp - 1);
   localparam logic signed [ImvBits-1:0] PredMax = {1'b0, {(ImvBits - 1) {1'b1}}};
   localparam logic signed [ImvBits-1:0] PredMin = {1'b1, {(ImvBits - 1) {1'b0}}};
@@ -149,7 +152,7 @@ module tme_mvp
   logic                          qy;
   logic                          above_ok;
   logic                          temporal_ok;
-  temporal_t                     temporal_entry;
+  logic                          temporal_valid;
   logic                          left_ok_q;
   imv_t         [           2:0] left_q;
   logic                          tracker_clear;
@@ -160,6 +163,13 @@ module tme_mvp
   logic                          pred_temporal_q;
   logic signed  [ScaledBits-1:0] pred_product_x_q;
   logic signed  [ScaledBits-1:0] pred_product_y_q;
+
+  logic                          part_load;
+  unit_e                         part_unit;
+  logic signed  [   LowBits-1:0] part_low_x_q;
+  logic signed  [   LowBits-1:0] part_low_y_q;
+  logic signed  [  HighBits-1:0] part_high_x_q;
+  logic signed  [  HighBits-1:0] part_high_y_q;
 
   imv_t         [  NumUnits-1:0] mvp_q;
   logic         [           5:0] qp_q;
@@ -194,10 +204,10 @@ module tme_mvp
       block_x   = above_col;
       block_y   = {4'b0, ctu_y, 2'b00} + {10'b0, qy, 1'b1};
     end
-    temporal_entry = fetch_i.temporal[start_unit_q];
+    temporal_valid = fetch_i.temporal[start_unit_q].valid[Lane];
     above_ok = ctu_y != '0 && above_col < ImvBits'(job_i.block_cols) &&
         line_valid_q[above_col[7:0]];
-    temporal_ok = job_i.temporal && temporal_entry.valid[Lane] &&
+    temporal_ok = job_i.temporal && temporal_valid &&
         block_x < ImvBits'(job_i.block_cols) && block_y < ImvBits'(job_i.block_rows);
   end
 
@@ -253,6 +263,26 @@ module tme_mvp
     if (start_state_q == StartUnits && start_unit_q == UnitQ0) lambda_q <= lambda_i;
   end
 
+  // Partial temporal products, one unit ahead of the unit stage. We split the scale factor into a
+  // signed high and an unsigned low byte to keep each multiply inside one cycle.
+  assign part_load = start_take || (start_state_q == StartUnits && start_unit_q != UnitQ3);
+  assign part_unit = (start_state_q == StartIdle) ? UnitD : unit_e'(start_unit_q + 1'b1);
+
+  always_ff @(posedge clk_i) begin
+    if (part_load) begin
+      qmv_t mv;
+      logic signed [FactorHalfBits:0] factor_low;
+      logic signed [FactorHalfBits-1:0] factor_high;
+      mv = fetch_i.temporal[part_unit].mv[Lane];
+      factor_low = {1'b0, job_i.tscale[Lane][FactorHalfBits-1:0]};
+      factor_high = job_i.tscale[Lane][QmvBits-1:FactorHalfBits];
+      part_low_x_q  <= mv.x * factor_low;
+      part_low_y_q  <= mv.y * factor_low;
+      part_high_x_q <= mv.x * factor_high;
+      part_high_y_q <= mv.y * factor_high;
+    end
+  end
+
   // Unit stage: line-buffer read and temporal products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pred_valid_q <= 1'b0;
@@ -261,13 +291,13 @@ module tme_mvp
 
   always_ff @(posedge clk_i) begin
     if (start_state_q == StartUnits) begin
-      logic signed [QmvBits-1:0] factor;
-      factor = job_i.tscale[Lane];
       pred_unit_q <= start_unit_q;
       pred_above_q <= above_ok;
       pred_temporal_q <= temporal_ok;
-      pred_product_x_q <= temporal_entry.mv[Lane].x * factor;
-      pred_product_y_q <= temporal_entry.mv[Lane].y * factor;
+      pred_product_x_q <= (ScaledBits'(part_high_x_q) <<< FactorHalfBits) +
+          ScaledBits'(part_low_x_q);
+      pred_product_y_q <= (ScaledBits'(part_high_y_q) <<< FactorHalfBits) +
+          ScaledBits'(part_low_y_q);
     end
   end
 
