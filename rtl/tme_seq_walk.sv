@@ -80,6 +80,7 @@ module tme_seq_walk
   room_t    pass_right_room_q;
   room_t    row_dy_q;
   room_t    row_last_dy_q;
+  logic     row_last_q;
   logic     row_odd_q;
   logic     row_first_q;
 
@@ -90,7 +91,7 @@ module tme_seq_walk
   room_t    setup_right_room;
   logic     pass_take;
   logic     row_emit;
-  logic     row_last;
+  room_t    row_next_dy;
 
   logic     cut_valid_q;
   cut_row_t cut_row_q;
@@ -122,9 +123,10 @@ module tme_seq_walk
     setup_right_room = lattice_floor(range_x - 1'b1 - x, pass_i.fine);
   end
 
-  assign row_last = row_dy_q == row_last_dy_q;
+  // The last-row test is kept in a register to keep its compare off the ready path.
+  assign row_next_dy = row_dy_q + (pass_id_q.fine ? room_t'(1) : room_t'(2));
   assign row_emit = pass_valid_q && cut_ready;
-  assign pass_ready_o = !pass_valid_q || (row_emit && row_last);
+  assign pass_ready_o = !pass_valid_q || (row_emit && row_last_q);
   assign pass_take = pass_valid_i && pass_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,7 +136,7 @@ module tme_seq_walk
       pass_valid_q <= 1'b0;
     end else if (pass_take) begin
       pass_valid_q <= 1'b1;
-    end else if (row_emit && row_last) begin
+    end else if (row_emit && row_last_q) begin
       pass_valid_q <= 1'b0;
     end
   end
@@ -155,10 +157,12 @@ module tme_seq_walk
       pass_right_room_q <= setup_right_room;
       row_dy_q <= -setup_top;
       row_last_dy_q <= setup_bottom;
+      row_last_q <= -setup_top == setup_bottom;
       row_odd_q <= 1'b0;
       row_first_q <= 1'b1;
     end else if (row_emit) begin
-      row_dy_q <= row_dy_q + (pass_id_q.fine ? room_t'(1) : room_t'(2));
+      row_dy_q <= row_next_dy;
+      row_last_q <= row_next_dy == row_last_dy_q;
       row_odd_q <= !row_odd_q;
       row_first_q <= 1'b0;
     end
@@ -238,7 +242,8 @@ module tme_seq_walk
   logic     walk_loaded_q;
   row_t     walk_row_q;
   coord_t   walk_x_q;
-  logic     walk_at_end;
+  logic     walk_at_end_q;
+  logic     emit_at_end;
   logic     walk_next_in_row;
   logic     point_load;
   logic     point_emit;
@@ -249,9 +254,7 @@ module tme_seq_walk
   coord_t   lattice_step;
 
   assign lattice_step = walk_row_q.id.fine ? coord_t'(1) : coord_t'(2);
-  assign walk_at_end = walk_row_q.forward ? (walk_x_q == walk_row_q.right) :
-      (walk_x_q == walk_row_q.left);
-  assign walk_next_in_row = walk_loaded_q && !walk_at_end;
+  assign walk_next_in_row = walk_loaded_q && !walk_at_end_q;
   assign walk_row_take = point_load && !walk_next_in_row && clip_valid_q;
   assign point_emit = point_load && (walk_next_in_row || clip_valid_q);
 
@@ -261,11 +264,13 @@ module tme_seq_walk
       emit_y = walk_row_q.y;
       emit_id = walk_row_q.id;
       emit_first = 1'b0;
+      emit_at_end = emit_x == (walk_row_q.forward ? walk_row_q.right : walk_row_q.left);
     end else begin
       emit_x = clip_row_q.forward ? clip_row_q.left : clip_row_q.right;
       emit_y = clip_row_q.y;
       emit_id = clip_row_q.id;
       emit_first = clip_row_q.first;
+      emit_at_end = clip_row_q.left == clip_row_q.right;
     end
   end
 
@@ -285,6 +290,7 @@ module tme_seq_walk
     end
     if (point_emit) begin
       walk_x_q <= emit_x;
+      walk_at_end_q <= emit_at_end;
     end
   end
 
@@ -381,8 +387,15 @@ module tme_seq_walk
 
   a_rows_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pass_valid_q && !row_last |-> row_dy_q < row_last_dy_q)
+    pass_valid_q |-> row_last_q == (row_dy_q == row_last_dy_q) &&
+        (row_last_q || row_dy_q < row_last_dy_q))
   else $error("tme_seq_walk: row counter passed the bottom row");
+
+  a_walk_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_loaded_q |-> walk_at_end_q == (walk_x_q == (walk_row_q.forward ? walk_row_q.right :
+        walk_row_q.left)))
+  else $error("tme_seq_walk: row end flag does not match the walk position");
 
   a_row_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
