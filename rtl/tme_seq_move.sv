@@ -26,6 +26,7 @@ module tme_seq_move
   distance_t rest_y_q;
   logic      move_left_q;
   logic      move_single_q;
+  logic      last_q;
 
   coord_t    load_dx;
   coord_t    load_dy;
@@ -36,8 +37,19 @@ module tme_seq_move
   logic      load_single;
   distance_t load_rest_x;
   distance_t load_rest_y;
+  distance_t step_rest_x;
+  distance_t step_rest_y;
   logic      last;
   logic      fire;
+
+  function automatic logic move_last(logic first, logic single, distance_t rest_x,
+                                     distance_t rest_y);
+    distance_t rest;
+    rest = (rest_x != '0) ? rest_x : rest_y;
+    if (first) return 1'b1;
+    if (rest_x != '0 && rest_y != '0) return 1'b0;
+    return single ? rest == distance_t'(1) : rest <= distance_t'(2);
+  endfunction
 
   // The remaining distance is kept in array samples as magnitudes, so the last-command test is a
   // short compare. D moves one decimated sample (two MV units) per command, which is what the
@@ -58,7 +70,14 @@ module tme_seq_move
   assign distance = horizontal ? rest_x_q : rest_y_q;
   assign shift_two = !move_single_q && distance > distance_t'(1);
   assign shift_last = move_single_q ? distance == distance_t'(1) : distance <= distance_t'(2);
-  assign last = move_first_q || (shift_last && (!horizontal || rest_y_q == '0));
+  assign step_rest_x = horizontal ? rest_x_q - (shift_two ? distance_t'(2) : distance_t'(1)) :
+      rest_x_q;
+  assign step_rest_y = horizontal ? rest_y_q :
+      rest_y_q - (shift_two ? distance_t'(2) : distance_t'(1));
+
+  // The last-command test of the next state is formed a cycle ahead, so that the ready path starts
+  // at a register.
+  assign last = last_q;
 
   always_comb begin
     cmd_o = '0;
@@ -105,12 +124,11 @@ module tme_seq_move
       move_single_q <= load_single;
       rest_x_q <= load_rest_x;
       rest_y_q <= load_rest_y;
+      last_q <= move_last(cand_i.first, load_single, load_rest_x, load_rest_y);
     end else if (fire && !move_first_q) begin
-      if (horizontal) begin
-        rest_x_q <= rest_x_q - (shift_two ? distance_t'(2) : distance_t'(1));
-      end else begin
-        rest_y_q <= rest_y_q - (shift_two ? distance_t'(2) : distance_t'(1));
-      end
+      rest_x_q <= step_rest_x;
+      rest_y_q <= step_rest_y;
+      last_q   <= move_last(1'b0, move_single_q, step_rest_x, step_rest_y);
     end
   end
 
@@ -121,6 +139,11 @@ module tme_seq_move
       cmd_o
   ))
   else $error("tme_seq_move: command changed while stalled");
+
+  a_last_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    move_valid_q |-> last_q == (move_first_q || (shift_last && (!horizontal || rest_y_q == '0))))
+  else $error("tme_seq_move: last-command flag does not match the remaining distance");
 
   a_moves_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
