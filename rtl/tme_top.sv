@@ -41,6 +41,7 @@ module tme_top
   job_t                                                     job;
   program_t                                                 job_program;
   logic                                                     job_start;
+  logic                                                     abort_pulse;
   logic                                                     abort;
   logic                                                     busy;
   logic                                                     job_end;
@@ -117,7 +118,7 @@ module tme_top
       .irq_o       (irq_o),
       .job_o       (job),
       .job_start_o (job_start),
-      .abort_o     (abort),
+      .abort_o     (abort_pulse),
       .busy_o      (busy),
       .program_o   (job_program),
       .lambda_qp_i (lambda_qp),
@@ -127,6 +128,16 @@ module tme_top
       .marked_i    (marked_record),
       .wr_err_i    (write_error)
   );
+
+  // The abort pulse comes straight from an APB write and reaches every unit, so we register it
+  // once here, which starts the drain a cycle after the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort <= 1'b0;
+    end else begin
+      abort <= abort_pulse;
+    end
+  end
 
   // Read engine
   tme_rd #(
