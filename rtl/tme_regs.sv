@@ -325,7 +325,8 @@ module tme_regs
     end
   end
 
-  // Read data, taken in the setup phase
+  // Read data, taken in the setup phase. The tables are indexed straight from the address, so their
+  // multiplexers work alongside the decode.
   always_comb begin
     read_value = '0;
     case (sel)
@@ -350,9 +351,9 @@ module tme_regs
       SelDoneInfo: read_value = {done_marked_q, done_tag_q};
       SelRejectInfo: read_value = {12'b0, reject_reason_q, reject_tag_q};
       SelAbortInfo: read_value = {15'b0, abort_stopped_q, abort_tag_q};
-      SelStage: read_value = job_word(stage_q, index[4:0]);
-      SelShadow: read_value = running_q ? job_word(job_q, index[4:0]) : '0;
-      SelLambda: read_value = (index < 8'(NumQp)) ? 32'(lambda_q[index[5:0]]) : '0;
+      SelStage: read_value = job_word(stage_q, 5'(word - WordStage));
+      SelShadow: read_value = running_q ? job_word(job_q, 5'(word - WordShadow)) : '0;
+      SelLambda: read_value = (word < WordLambda + 10'(NumQp)) ? 32'(lambda_q[word[5:0]]) : '0;
       default: read_value = '0;
     endcase
   end
