@@ -193,6 +193,7 @@ module tme_regs
   logic [7:0] index;
   logic [7:0] index_q;
   logic [9:0] word;
+  logic step_addr;
   logic [31:0] read_value;
   logic [31:0] prdata_q;
   logic step_read_q;
@@ -290,12 +291,16 @@ module tme_regs
   assign access_write = access && apb_req_i.pwrite;
   assign word = apb_req_i.paddr[11:2];
 
+  // Microcode words are also decoded apart, to keep the step RAM's read port off the full decode.
+  assign step_addr = apb_req_i.paddr[1:0] == 2'b00 && word >= WordStep &&
+      word < WordStep + 10'(StepWords);
+
   // Address decode
   always_comb begin
     sel   = SelNone;
     index = '0;
     if (apb_req_i.paddr[1:0] == 2'b00) begin
-      if (word >= WordStep && word < WordStep + 10'(StepWords)) begin
+      if (step_addr) begin
         sel   = SelStep;
         index = word[7:0];
       end else if (word >= WordLambda && word < WordLambda + 10'(NumQp)) begin
@@ -479,7 +484,7 @@ module tme_regs
   end
 
   // Microcode store
-  assign step_read = prep && (sel == SelStep) && !apb_req_i.pwrite;
+  assign step_read = prep && step_addr && !apb_req_i.pwrite;
   assign step_write = table_write && tables_open_q && (sel_q == SelStep);
   assign fetch_issue = (val_state_q == ValFetch) && !step_read && !step_write;
   assign ram_en = step_read || step_write || fetch_issue;
