@@ -761,9 +761,10 @@ Hadamard SATD (4x4 for PUs with a side of 4 or 12), normalized as in HM, and
 shifted right by bit depth minus 8. The cost is the SATD plus the lambda term
 against the unit's MVP, and the same tracker order picks the winner. The
 reported SAD is the full-precision SAD at the winning MV in 8-bit units. PUs
-not refined keep their integer result with SATD marked not computed.
-Refinement is not built in this revision, and a job with the flag set is run
-as if it were clear.
+not refined keep their integer result with SATD marked not computed. A
+refined entry has its refined and SATD-valid flags set, and the final MVs of
+refined 16x16 PUs are the ones written to the line buffer and the motion
+field.
 
 Bi-prediction (large build) averages the final L0 and L1 predictions of each
 2Nx2N PU with the HEVC default weighted prediction, and reports SAD, SATD and
@@ -806,7 +807,7 @@ the large build one bi-prediction entry per 2Nx2N PU.
    * - 61
      - Motion-field read error
    * - 62
-     - Refinement ran (zero in this revision)
+     - Refinement ran (the job's refinement flag)
    * - 63
      - Temporal flag of the job
    * - 64

@@ -12,16 +12,18 @@ Pipeline and tokens
 -------------------
 
 A CTU passes through fetch (tme_rd, tme_win), search (tme_hv, tme_sad,
-tme_seq, tme_mvp, one instance of each per lane) and output (tme_out). Refinement
-and bi-prediction will sit between search and output. tme_top connects the
-stages with small FIFOs of tokens (``tme_fifo``):
+tme_seq, tme_mvp, one instance of each per lane), refinement (tme_fme, one per
+lane) and output (tme_out). Bi-prediction will sit between refinement and
+output. tme_top connects the stages with small FIFOs of tokens (``tme_fifo``):
 
 * fetch to search: ``fetch_info_t``, pushed by tme_win when the source, QP,
   motion-field entries and every strip of the CTU's search window have landed.
   In the large build both lanes' tme_seq take the same token, and it is popped
   when both have taken it.
-* search to output: ``ctu_token_t`` plus one ``search_info_t`` per lane, pushed
-  when every enabled lane has finished the CTU.
+* search to refinement: ``ctu_token_t`` plus one ``search_info_t`` per lane,
+  pushed when every enabled lane has finished the CTU. Every enabled lane's
+  tme_fme takes it, and it is popped when all have. tme_out takes the CTU when
+  every enabled tme_fme offers it.
 * marks: tme_win issues one ``mark_t`` per CTU in raster order, as a valid
   pulse with no back-pressure, once every strip of the CTU's refinement window
   has landed. tme_mvp of each lane and tme_out capture it.
@@ -110,8 +112,9 @@ and strip beat to the tme_hv of the lane, and issues the fetch tokens and marks.
 Ring slots are released by ``search_done_i`` (H and V strips of the oldest
 searched CTU are no longer needed) and by ``window_done_i`` (the full-precision
 window of the oldest CTU is no longer needed; in this revision tme_top drives
-it when the CTU's record has been sent). The full-precision read ports for
-refinement are added with tme_fme.
+it when the CTU's record has been sent). Refinement reads the full-precision
+rings and the source buffers through ports that grant a request when its RAMs
+are free that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +138,22 @@ refinement are added with tme_fme.
    * - search_done_i, window_done_i
      - in
      - Release pulses, one per CTU in order
+   * - fme_ref_en_i[lane][slot], fme_ref_x_i, fme_ref_y_i, fme_ctu_y_i[lane]
+     - in
+     - 16 reference samples from picture position (x, y) for the CTU row of
+       fme_ctu_y_i. The position is clamped into the picture and into the
+       rows the ring holds
+   * - fme_ref_gnt_o, fme_ref_data_o
+     - out
+     - Grant in the cycle of the request, in slot order among requests whose
+       ring slots are free. Samples a cycle after the grant
+   * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
+     - in
+     - 8 source samples from (x, y) of the CTU in the given source buffer.
+       Columns past 63 read column 63
+   * - fme_src_gnt_o, fme_src_data_o
+     - out
+     - One grant a cycle, lane 0 slot 0 first. Samples a cycle after the grant
    * - idle_o
      - out
      - No fetch in progress
@@ -283,7 +302,7 @@ Packs records, writes the motion field, and reports job end.
      - Settled marks; a record waits for its CTU's mark
    * - res_addr_o[lane], res_i[lane], res_release_o[lane]
      - out, in, out
-     - Result read ports of each lane's tme_mvp
+     - Result read ports of each lane's tme_fme
    * - rec_req_o, rec_rsp_i
      - out, in
      - AXI4-Stream
@@ -410,7 +429,8 @@ The slots need 17 x 120 = 2,040 cycles per CTU in the large build and
 half-sample winners before it starts. One loader per slot needs 16 cycles per
 region, which is as much as the slots need for the region's 17 positions, so
 refinement is bound by the loader and not by the datapath. The unit testbench
-measures the cycles from the token's acceptance to the offer to tme_out:
+grants every read at once and measures the cycles from the token's acceptance
+to the offer to tme_out:
 
 .. list-table:: Refinement cycles per CTU and lane
    :header-rows: 1
@@ -436,6 +456,13 @@ make refinement bound by the datapath (about 2,150 and 7,900 cycles). That
 needs a second row read per strip slot of the ring, which tme_win does not
 have.
 
+In the top level the small build's single loader is always granted, and the
+throughput run with refinement gives 9,415 cycles per CTU. In the large build
+the four loaders of a lane meet on the one-port ring slots and share the one
+source read port, which stretches refinement to about 7,300 cycles per CTU.
+Refinement of the large build therefore misses its CTU period until the source
+block has a read port per slot and the ring rows are banked.
+
 Ports
 ~~~~~
 
@@ -455,13 +482,18 @@ Ports
    * - up_addr_o, up_res_i, up_release_o
      - out, in, out
      - Result read port of the lane's tme_mvp
-   * - ref_rd_en_o[S], ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
-     - out, out, out, in
-     - 16 reference samples from picture position (x, y), one cycle later.
-       Positions outside the picture read the nearest edge sample
-   * - src_rd_en_o[S], src_rd_x_o, src_rd_y_o, src_rd_data_i
-     - out, out, out, in
-     - 8 source samples of the CTU from (x, y), one cycle later
+   * - ref_rd_en_o[S], ref_rd_gnt_i, ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
+     - out, in, out, out, in
+     - 16 reference samples from picture position (x, y), a cycle after the
+       grant. Positions outside the picture read the nearest edge sample.
+       A request is held until it is granted
+   * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
+     - out, in, out, out, in
+     - 8 source samples of the CTU from (x, y), a cycle after the grant
+   * - ctu_y_o, src_buffer_o
+     - out
+     - CTU row of the refined CTU and its source buffer, which alternates per
+       CTU from the job start
    * - out_valid_o, out_ready_i, out_tok_o, out_info_o
      - out, in, out, out
      - Refined CTU to tme_out
@@ -469,9 +501,6 @@ Ports
      - in, out, in
      - Result read port for tme_out, ``pu_result_t`` one cycle after the
        address
-   * - refined_o
-     - out
-     - The CTU offered on out_valid_o was refined (header bit 62)
    * - idle_o
      - out
      - No CTU in progress and nothing offered, for the abort drain

@@ -34,10 +34,12 @@ module tme_fme
     output logic                         up_release_o,
 
     output logic        [Slots-1:0]                          ref_rd_en_o,
+    input  logic        [Slots-1:0]                          ref_rd_gnt_i,
     output logic signed [Slots-1:0][         13:0]           ref_rd_x_o,
     output logic signed [Slots-1:0][         13:0]           ref_rd_y_o,
     input  logic        [Slots-1:0][PatchSide-1:0][Bits-1:0] ref_rd_data_i,
     output logic        [Slots-1:0]                          src_rd_en_o,
+    input  logic        [Slots-1:0]                          src_rd_gnt_i,
     output logic        [Slots-1:0][          5:0]           src_rd_x_o,
     output logic        [Slots-1:0][          5:0]           src_rd_y_o,
     input  logic        [Slots-1:0][BlockSide-1:0][Bits-1:0] src_rd_data_i,
@@ -46,11 +48,13 @@ module tme_fme
     input  logic         out_ready_i,
     output ctu_token_t   out_tok_o,
     output search_info_t out_info_o,
-    output logic         refined_o,
 
     input  logic       [PuIndexBits-1:0] res_addr_i,
     output pu_result_t                   res_o,
     input  logic                         res_release_i,
+
+    output logic [5:0] ctu_y_o,
+    output logic       src_buffer_o,
 
     output logic idle_o
 );
@@ -159,9 +163,10 @@ module tme_fme
   logic read_bank_q;
   logic [1:0] full_banks_q;
 
-  assign tok_ready_o = state_q == FmeIdle && in_job_q && mark_out_valid && full_banks_q != 2'd2 &&
-      !abort_i;
-  assign accept = tok_valid_i && tok_ready_o;
+  // Tokens outside a job are dropped, as tme_out does
+  assign tok_ready_o = !in_job_q || (state_q == FmeIdle && mark_out_valid &&
+                                     full_banks_q != 2'd2 && !abort_i);
+  assign accept = tok_valid_i && tok_ready_o && in_job_q && !job_start_i;
 
   // Copy of the integer results
   logic [PuIndexBits-1:0] copy_addr_q;
@@ -176,7 +181,7 @@ module tme_fme
 
   assign copy_issue = state_q == FmeRun && copy_addr_q != PuIndexBits'(PusLane);
   assign copy_last_issue = copy_issue && copy_addr_q == PuIndexBits'(PusLane - 1);
-  assign up_addr_o = copy_addr_q;
+  assign up_addr_o = copy_issue ? copy_addr_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +207,7 @@ module tme_fme
       copy_last_q  <= copy_last_issue && !stop;
       copy_index_q <= copy_addr_q;
       if (job_start_i) begin
-        in_job_q <= !abort_i;
+        in_job_q <= !abort_i && 32'(job_i.num_refs) > Lane;
         state_q <= FmeIdle;
         write_bank_q <= 1'b0;
         read_bank_q <= 1'b0;
@@ -252,9 +257,24 @@ module tme_fme
     end
   end
 
-  assign out_tok_o  = tok_q;
+  // Source buffers alternate per CTU in raster order from the job start
+  logic parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_q <= 1'b0;
+      src_buffer_o <= 1'b0;
+    end else if (job_start_i) begin
+      parity_q <= 1'b0;
+    end else if (accept) begin
+      parity_q <= !parity_q;
+      src_buffer_o <= parity_q;
+    end
+  end
+
+  assign ctu_y_o = tok_q.ctu_y;
+  assign out_tok_o = tok_q;
   assign out_info_o = info_q;
-  assign refined_o  = refine_q;
 
   // Walk of the PU order while copying
   logic [2:0] walk_unit_q;
@@ -667,10 +687,12 @@ module tme_fme
         .ctu_y_i      (tok_q.ctu_y),
         .busy_o       (load_busy[slot]),
         .ref_rd_en_o  (ref_rd_en_o[slot]),
+        .ref_rd_gnt_i (ref_rd_gnt_i[slot]),
         .ref_rd_x_o   (ref_rd_x_o[slot]),
         .ref_rd_y_o   (ref_rd_y_o[slot]),
         .ref_rd_data_i(ref_rd_data_i[slot]),
         .src_rd_en_o  (src_rd_en_o[slot]),
+        .src_rd_gnt_i (src_rd_gnt_i[slot]),
         .src_rd_x_o   (src_rd_x_o[slot]),
         .src_rd_y_o   (src_rd_y_o[slot]),
         .src_rd_data_i(src_rd_data_i[slot]),

@@ -25,10 +25,12 @@ module tme_fme_load
     output logic             busy_o,
 
     output logic                                  ref_rd_en_o,
+    input  logic                                  ref_rd_gnt_i,
     output logic signed [         13:0]           ref_rd_x_o,
     output logic signed [         13:0]           ref_rd_y_o,
     input  logic        [PatchSide-1:0][Bits-1:0] ref_rd_data_i,
     output logic                                  src_rd_en_o,
+    input  logic                                  src_rd_gnt_i,
     output logic        [          5:0]           src_rd_x_o,
     output logic        [          5:0]           src_rd_y_o,
     input  logic        [BlockSide-1:0][Bits-1:0] src_rd_data_i,
@@ -50,7 +52,11 @@ module tme_fme_load
   logic [6:0] region_q;
   logic [AddrBits-1:0] base_q;
   logic [AddrBits-1:0] index_q;
-  logic [3:0] row_q;
+  logic [4:0] row_q;
+  logic [3:0] src_row_q;
+  logic ref_go;
+  logic src_go;
+  logic complete;
   region_t desc_q;
   imv_t mv_q;
   logic [6:0] regions;
@@ -73,6 +79,7 @@ module tme_fme_load
       base_q <= '0;
       index_q <= '0;
       row_q <= '0;
+      src_row_q <= '0;
       desc_q <= '0;
       mv_q <= '0;
     end else if (clear_i) begin
@@ -91,17 +98,20 @@ module tme_fme_load
         end
         LoadDescribe: begin
           desc_q <= desc;
-          mv_q   <= desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
-          row_q  <= '0;
+          mv_q <= desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
+          row_q <= '0;
+          src_row_q <= '0;
           if (region_q >= regions) state_q <= LoadIdle;
           else state_q <= LoadRead;
         end
         LoadRead: begin
-          row_q <= row_q + 1'b1;
-          if (row_q == 4'(PatchSide - 1)) begin
+          if (ref_go || !desc_q.valid) row_q <= row_q + 1'b1;
+          if (src_go) src_row_q <= src_row_q + 1'b1;
+          if (complete) begin
             desc_q <= desc;
             mv_q <= desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
             row_q <= '0;
+            src_row_q <= '0;
             region_q <= next_region;
             index_q <= index_q + 1'b1;
             if (next_region >= regions) state_q <= LoadIdle;
@@ -112,24 +122,32 @@ module tme_fme_load
     end
   end
 
-  // Reads, one reference row and one source row a cycle
+  // Reads, one reference row and one source row a cycle when granted. A region is complete in
+  // the cycle of its last grant, and an idle region after its 16 cycles.
   logic reading;
 
   assign reading = state_q == LoadRead && desc_q.valid;
-  assign ref_rd_en_o = reading;
+  assign ref_rd_en_o = reading && row_q != 5'(PatchSide);
+  assign src_rd_en_o = reading && src_row_q != 4'(BlockSide);
+  assign ref_go = ref_rd_en_o && ref_rd_gnt_i;
+  assign src_go = src_rd_en_o && src_rd_gnt_i;
+  assign complete = state_q == LoadRead && (desc_q.valid ?
+      (row_q == 5'(PatchSide) || (row_q == 5'(PatchSide - 1) && ref_go)) &&
+      (src_row_q == 4'(BlockSide) || (src_row_q == 4'(BlockSide - 1) && src_go)) :
+      row_q == 5'(PatchSide - 1));
   assign ref_rd_x_o = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, desc_q.x})) +
       14'(mv_q.x) - 14'sd4;
   assign ref_rd_y_o = 14'(signed'({1'b0, ctu_y_i, 6'd0})) + 14'(signed'({1'b0, desc_q.y})) +
       14'(mv_q.y) - 14'sd4 + 14'(row_q);
-  assign src_rd_en_o = reading && row_q < 4'(BlockSide);
   assign src_rd_x_o = desc_q.x;
-  assign src_rd_y_o = desc_q.y + 6'(row_q[2:0]);
+  assign src_rd_y_o = desc_q.y + 6'(src_row_q[2:0]);
 
-  // Rows land a cycle later and the patch is written after its last row
+  // Rows land a cycle after their grant, and the patch is written once its last row is in
   logic ref_valid_q;
   logic src_valid_q;
   logic last_q;
   logic [3:0] land_row_q;
+  logic [2:0] land_src_row_q;
   logic [AddrBits-1:0] land_index_q;
   logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_q;
   logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] source_q;
@@ -141,25 +159,24 @@ module tme_fme_load
       last_q <= 1'b0;
       wr_en_o <= 1'b0;
     end else begin
-      ref_valid_q <= ref_rd_en_o && !clear_i;
-      src_valid_q <= src_rd_en_o && !clear_i;
-      last_q <= ref_rd_en_o && row_q == 4'(PatchSide - 1) && !clear_i;
+      ref_valid_q <= ref_go && !clear_i;
+      src_valid_q <= src_go && !clear_i;
+      last_q <= complete && desc_q.valid && !clear_i;
       wr_en_o <= last_q && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ref_rd_en_o) begin
-      land_row_q   <= row_q;
-      land_index_q <= base_q + index_q;
-    end
+    if (ref_go) land_row_q <= row_q[3:0];
+    if (src_go) land_src_row_q <= src_row_q[2:0];
+    if (complete) land_index_q <= base_q + index_q;
     if (ref_valid_q) patch_q[land_row_q] <= ref_rd_data_i;
-    if (src_valid_q) source_q[land_row_q[2:0]] <= src_rd_data_i;
+    if (src_valid_q) source_q[land_src_row_q] <= src_rd_data_i;
     if (last_q) wr_addr_o <= land_index_q;
   end
 
   assign wr_data_o = {source_q, patch_q};
-  assign busy_o = state_q != LoadIdle || ref_valid_q || wr_en_o || last_q;
+  assign busy_o = state_q != LoadIdle || ref_valid_q || src_valid_q || wr_en_o || last_q;
 
   logic unused;
   assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad};

@@ -9,6 +9,7 @@ rtl/tme_win_fetch.sv
 rtl/tme_win_ring.sv
 rtl/tme_win_src.sv
 rtl/tme_win_strips.sv
+rtl/tme_win_read.sv
 rtl/tme_win.sv
 rtl/tme_hv_array.sv
 rtl/tme_hv_hring.sv

@@ -270,8 +270,7 @@ module tme_out
     header[0][59] = mark_q.src_err;
     header[0][60] = mark_q.strip_err;
     header[0][61] = mark_q.field_err;
-    // Refinement is not built, so every job runs with it off
-    header[0][62] = 1'b0;
+    header[0][62] = job_i.refine;
     header[0][63] = job_i.temporal;
     header[0][67:66] = job_i.num_refs;
     header[0][127:112] = raster_q;

@@ -31,6 +31,8 @@ module tme_top
   localparam int unsigned DataBits = Cfg.AxiDataBits;
   localparam int unsigned Streams = 4;
   localparam int unsigned TokenDepth = 2;
+  localparam int unsigned FmeSlots = Cfg.FmeRate / 64;
+  localparam int unsigned Bits = Cfg.SampleBits;
 
   typedef struct packed {
     ctu_token_t               token;
@@ -38,72 +40,99 @@ module tme_top
   } searched_t;
 
   // Job control
-  job_t                                                     job;
-  program_t                                                 job_program;
-  logic                                                     job_start;
-  logic                                                     abort_pulse;
-  logic                                                     abort;
-  logic                                                     busy;
-  logic                                                     job_end;
-  logic                                                     abort_done;
-  logic                                                     marked_record;
-  logic                                                     write_error;
-  logic         [               Lanes-1:0][            5:0] lambda_qp;
-  logic         [               Lanes-1:0][ LambdaBits-1:0] lambda;
+  job_t                                                                     job;
+  program_t                                                                 job_program;
+  logic                                                                     job_start;
+  logic                                                                     abort_pulse;
+  logic                                                                     abort;
+  logic                                                                     busy;
+  logic                                                                     job_end;
+  logic                                                                     abort_done;
+  logic                                                                     marked_record;
+  logic                                                                     write_error;
+  logic         [               Lanes-1:0][            5:0]                 lambda_qp;
+  logic         [               Lanes-1:0][ LambdaBits-1:0]                 lambda;
 
   // Fetch stage
-  logic         [             Streams-1:0]                  rd_req_valid;
-  logic         [             Streams-1:0]                  rd_req_ready;
-  rd_req_t      [             Streams-1:0]                  rd_req;
-  logic         [             Streams-1:0]                  rd_beat_valid;
-  rd_beat_t                                                 rd_beat;
-  logic                                                     rd_idle;
-  logic                                                     win_idle;
-  hv_beat_t                                                 hv_beat;
-  logic         [               Lanes-1:0]                  hv_beat_valid;
-  logic                                                     fetch_valid;
-  logic                                                     fetch_ready;
-  fetch_info_t                                              fetch;
-  logic                                                     mark_valid;
-  mark_t                                                    mark;
-  logic                                                     search_done;
-  logic                                                     window_done;
+  logic         [             Streams-1:0]                                  rd_req_valid;
+  logic         [             Streams-1:0]                                  rd_req_ready;
+  rd_req_t      [             Streams-1:0]                                  rd_req;
+  logic         [             Streams-1:0]                                  rd_beat_valid;
+  rd_beat_t                                                                 rd_beat;
+  logic                                                                     rd_idle;
+  logic                                                                     win_idle;
+  hv_beat_t                                                                 hv_beat;
+  logic         [               Lanes-1:0]                                  hv_beat_valid;
+  logic                                                                     fetch_valid;
+  logic                                                                     fetch_ready;
+  fetch_info_t                                                              fetch;
+  logic                                                                     mark_valid;
+  mark_t                                                                    mark;
+  logic                                                                     search_done;
+  logic                                                                     window_done;
 
   // Fork of fetched CTUs to the lanes
-  logic                                                     fetch_q_valid;
-  logic                                                     fetch_q_ready;
-  fetch_info_t                                              fetch_q;
-  logic         [               Lanes-1:0]                  lane_enabled;
-  logic         [               Lanes-1:0]                  lane_taken_q;
-  logic         [               Lanes-1:0]                  lane_fetch_valid;
-  logic         [               Lanes-1:0]                  lane_fetch_ready;
+  logic                                                                     fetch_q_valid;
+  logic                                                                     fetch_q_ready;
+  fetch_info_t                                                              fetch_q;
+  logic         [               Lanes-1:0]                                  lane_enabled;
+  logic         [               Lanes-1:0]                                  lane_taken_q;
+  logic         [               Lanes-1:0]                                  lane_fetch_valid;
+  logic         [               Lanes-1:0]                                  lane_fetch_ready;
 
   // Search lanes
-  logic         [               Lanes-1:0]                  done_valid;
-  logic         [               Lanes-1:0]                  done_ready;
-  search_info_t [               Lanes-1:0]                  done_info;
-  ctu_token_t   [               Lanes-1:0]                  done_token;
-  search_info_t [               Lanes-1:0]                  mvp_info;
-  logic         [               Lanes-1:0][PuIndexBits-1:0] res_addr;
-  pu_result_t   [               Lanes-1:0]                  res;
-  logic         [               Lanes-1:0]                  res_release;
+  logic         [               Lanes-1:0]                                  done_valid;
+  logic         [               Lanes-1:0]                                  done_ready;
+  search_info_t [               Lanes-1:0]                                  done_info;
+  ctu_token_t   [               Lanes-1:0]                                  done_token;
+  search_info_t [               Lanes-1:0]                                  mvp_info;
+  logic         [               Lanes-1:0][PuIndexBits-1:0]                 res_addr;
+  pu_result_t   [               Lanes-1:0]                                  res;
+  logic         [               Lanes-1:0]                                  res_release;
+
+  // Refinement
+  logic         [               Lanes-1:0][PuIndexBits-1:0]                 up_addr;
+  logic         [               Lanes-1:0]                                  up_release;
+  logic         [               Lanes-1:0]                                  fme_taken_q;
+  logic         [               Lanes-1:0]                                  fme_tok_valid;
+  logic         [               Lanes-1:0]                                  fme_tok_ready;
+  logic         [               Lanes-1:0]                                  fme_out_valid;
+  logic         [               Lanes-1:0]                                  fme_out_ready;
+  ctu_token_t   [               Lanes-1:0]                                  fme_out_tok;
+  search_info_t [               Lanes-1:0]                                  fme_out_info;
+  logic         [               Lanes-1:0]                                  fme_idle;
+  logic         [               Lanes-1:0][            5:0]                 fme_ctu_y;
+  logic         [               Lanes-1:0]                                  fme_src_buffer;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_ref_en;
+  logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_ref_x;
+  logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_ref_y;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_ref_gnt;
+  logic         [               Lanes-1:0][   FmeSlots-1:0][15:0][Bits-1:0] fme_ref_data;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_src_en;
+  logic         [               Lanes-1:0][   FmeSlots-1:0][ 5:0]           fme_src_x;
+  logic         [               Lanes-1:0][   FmeSlots-1:0][ 5:0]           fme_src_y;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_src_gnt;
+  logic         [               Lanes-1:0][   FmeSlots-1:0][ 7:0][Bits-1:0] fme_src_data;
+  logic                                                                     refined_valid;
+  logic                                                                     refined_ready;
+  searched_t                                                                refined;
 
   // Output stage
-  logic                                                     searched_valid;
-  logic                                                     searched_ready;
-  searched_t                                                searched;
-  logic                                                     out_valid;
-  logic                                                     out_ready;
-  searched_t                                                out_ctu;
-  logic                                                     out_idle;
-  logic                                                     line_valid;
-  line_update_t                                             line;
-  logic                                                     line_done;
-  logic                                                     record_done;
+  logic                                                                     searched_valid;
+  logic                                                                     searched_ready;
+  searched_t                                                                searched;
+  logic                                                                     out_valid;
+  logic                                                                     out_ready;
+  searched_t                                                                out_ctu;
+  logic                                                                     out_idle;
+  logic                                                                     line_valid;
+  line_update_t                                                             line;
+  logic                                                                     line_done;
+  logic                                                                     record_done;
 
   // Queue levels, unused but kept for debug
-  logic         [$clog2(TokenDepth+1)-1:0]                  fetch_count;
-  logic         [$clog2(TokenDepth+1)-1:0]                  searched_count;
+  logic         [$clog2(TokenDepth+1)-1:0]                                  fetch_count;
+  logic         [$clog2(TokenDepth+1)-1:0]                                  searched_count;
 
   // Registers
   tme_regs #(
@@ -167,26 +196,38 @@ module tme_top
   tme_win #(
       .Cfg(Cfg)
   ) u_win (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_i          (job),
-      .job_start_i    (job_start),
-      .abort_i        (abort),
-      .rd_req_valid_o (rd_req_valid),
-      .rd_req_ready_i (rd_req_ready),
-      .rd_req_o       (rd_req),
-      .rd_beat_valid_i(rd_beat_valid),
-      .rd_beat_i      (rd_beat),
-      .fetch_valid_o  (fetch_valid),
-      .fetch_ready_i  (fetch_ready),
-      .fetch_o        (fetch),
-      .mark_valid_o   (mark_valid),
-      .mark_o         (mark),
-      .hv_beat_valid_o(hv_beat_valid),
-      .hv_beat_o      (hv_beat),
-      .search_done_i  (search_done),
-      .window_done_i  (window_done),
-      .idle_o         (win_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_i           (job),
+      .job_start_i     (job_start),
+      .abort_i         (abort),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_beat_valid_i (rd_beat_valid),
+      .rd_beat_i       (rd_beat),
+      .fetch_valid_o   (fetch_valid),
+      .fetch_ready_i   (fetch_ready),
+      .fetch_o         (fetch),
+      .mark_valid_o    (mark_valid),
+      .mark_o          (mark),
+      .hv_beat_valid_o (hv_beat_valid),
+      .hv_beat_o       (hv_beat),
+      .search_done_i   (search_done),
+      .window_done_i   (window_done),
+      .fme_ref_en_i    (fme_ref_en),
+      .fme_ref_x_i     (fme_ref_x),
+      .fme_ref_y_i     (fme_ref_y),
+      .fme_ctu_y_i     (fme_ctu_y),
+      .fme_ref_gnt_o   (fme_ref_gnt),
+      .fme_ref_data_o  (fme_ref_data),
+      .fme_src_en_i    (fme_src_en),
+      .fme_src_x_i     (fme_src_x),
+      .fme_src_y_i     (fme_src_y),
+      .fme_src_buffer_i(fme_src_buffer[0]),
+      .fme_src_gnt_o   (fme_src_gnt),
+      .fme_src_data_o  (fme_src_data),
+      .idle_o          (win_idle)
   );
 
   tme_fifo #(
@@ -247,6 +288,7 @@ module tme_top
     unit_e                                                              track_unit;
     logic                                                               end_valid;
     logic                                                               end_ready;
+    pu_result_t                                                         up_res;
 
     tme_hv #(
         .Cfg (Cfg),
@@ -342,9 +384,49 @@ module tme_top
         .line_i       (line),
         .line_done_i  (line_done),
         .info_o       (mvp_info[lane]),
+        .res_addr_i   (up_addr[lane]),
+        .res_o        (up_res),
+        .res_release_i(up_release[lane])
+    );
+
+    tme_fme #(
+        .Cfg (Cfg),
+        .Lane(lane)
+    ) u_fme (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .job_i        (job),
+        .job_start_i  (job_start),
+        .abort_i      (abort),
+        .tok_valid_i  (fme_tok_valid[lane]),
+        .tok_ready_o  (fme_tok_ready[lane]),
+        .tok_i        (out_ctu.token),
+        .info_i       (out_ctu.info[lane]),
+        .mark_valid_i (mark_valid),
+        .mark_i       (mark),
+        .up_addr_o    (up_addr[lane]),
+        .up_res_i     (up_res),
+        .up_release_o (up_release[lane]),
+        .ref_rd_en_o  (fme_ref_en[lane]),
+        .ref_rd_gnt_i (fme_ref_gnt[lane]),
+        .ref_rd_x_o   (fme_ref_x[lane]),
+        .ref_rd_y_o   (fme_ref_y[lane]),
+        .ref_rd_data_i(fme_ref_data[lane]),
+        .src_rd_en_o  (fme_src_en[lane]),
+        .src_rd_gnt_i (fme_src_gnt[lane]),
+        .src_rd_x_o   (fme_src_x[lane]),
+        .src_rd_y_o   (fme_src_y[lane]),
+        .src_rd_data_i(fme_src_data[lane]),
+        .out_valid_o  (fme_out_valid[lane]),
+        .out_ready_i  (fme_out_ready[lane]),
+        .out_tok_o    (fme_out_tok[lane]),
+        .out_info_o   (fme_out_info[lane]),
         .res_addr_i   (res_addr[lane]),
         .res_o        (res[lane]),
-        .res_release_i(res_release[lane])
+        .res_release_i(res_release[lane]),
+        .ctu_y_o      (fme_ctu_y[lane]),
+        .src_buffer_o (fme_src_buffer[lane]),
+        .idle_o       (fme_idle[lane])
     );
   end
 
@@ -380,6 +462,36 @@ module tme_top
       .count_o    (searched_count)
   );
 
+  // Fork of searched CTUs to the refinement of every enabled lane, and join of the refined ones
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      fme_tok_valid[lane] = out_valid && lane_enabled[lane] && !fme_taken_q[lane];
+    end
+  end
+
+  assign out_ready = out_valid &&
+      (&(fme_taken_q | (fme_tok_valid & fme_tok_ready) | ~lane_enabled));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fme_taken_q <= '0;
+    end else if (job_start || abort || out_ready) begin
+      fme_taken_q <= '0;
+    end else begin
+      fme_taken_q <= fme_taken_q | (fme_tok_valid & fme_tok_ready);
+    end
+  end
+
+  always_comb begin
+    refined_valid = 1'b1;
+    refined.token = fme_out_tok[0];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_enabled[lane] && !fme_out_valid[lane]) refined_valid = 1'b0;
+      refined.info[lane]  = lane_enabled[lane] ? fme_out_info[lane] : '0;
+      fme_out_ready[lane] = refined_valid && refined_ready && lane_enabled[lane];
+    end
+  end
+
   // Output stage
   tme_out #(
       .Cfg      (Cfg),
@@ -391,10 +503,10 @@ module tme_top
       .job_i        (job),
       .job_start_i  (job_start),
       .abort_i      (abort),
-      .tok_valid_i  (out_valid),
-      .tok_ready_o  (out_ready),
-      .tok_i        (out_ctu.token),
-      .info_i       (out_ctu.info),
+      .tok_valid_i  (refined_valid),
+      .tok_ready_o  (refined_ready),
+      .tok_i        (refined.token),
+      .info_i       (refined.info),
       .mark_valid_i (mark_valid),
       .mark_i       (mark),
       .res_addr_o   (res_addr),
@@ -427,7 +539,17 @@ module tme_top
 
   // Unused status
   logic unused_status;
-  assign unused_status = ^{busy, fetch_count, searched_count};
+  // Lanes refine the same CTU, so lane 0 gives the token and the source buffer
+  logic unused_lanes;
+
+  always_comb begin
+    unused_lanes = 1'b0;
+    for (int lane = 1; lane < Lanes; lane++) begin
+      unused_lanes ^= ^{fme_out_tok[lane], fme_src_buffer[lane]};
+    end
+  end
+
+  assign unused_status = ^{busy, fetch_count, searched_count, unused_lanes};
 
   // Abort drain
   logic abort_pending_q;
@@ -442,7 +564,7 @@ module tme_top
     end
   end
 
-  assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle;
+  assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle && (&fme_idle);
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q_ready |-> fetch_q_valid);

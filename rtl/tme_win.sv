@@ -36,10 +36,24 @@ module tme_win
     input logic search_done_i,
     input logic window_done_i,
 
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_en_i,
+    input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_x_i,
+    input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_y_i,
+    input logic [Cfg.Lanes-1:0][5:0] fme_ctu_y_i,
+    output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_gnt_o,
+    output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][15:0][Cfg.SampleBits-1:0] fme_ref_data_o,
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_src_en_i,
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] fme_src_x_i,
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] fme_src_y_i,
+    input logic fme_src_buffer_i,
+    output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_src_gnt_o,
+    output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][7:0][Cfg.SampleBits-1:0] fme_src_data_o,
+
     output logic idle_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
+  localparam int unsigned FmeSlots = Cfg.FmeRate / 64;
   localparam int unsigned SlotBits = $clog2(Cfg.FullSlots);
   localparam int unsigned RowBits = $clog2(full_rows(Cfg));
   localparam int unsigned StreamSource = 0;
@@ -89,6 +103,8 @@ module tme_win
   logic [1:0][5:0] buffer_ctu_x;
   logic [1:0][5:0] buffer_ctu_y;
   logic [CtuSize-1:0][Cfg.SampleBits-1:0] src_read_data;
+  logic src_read;
+  logic [5:0] src_read_row;
 
   tme_win_fetch #(
       .Cfg(Cfg)
@@ -138,11 +154,50 @@ module tme_win
       .temporal_o       (buffer_temporal),
       .ctu_x_o          (buffer_ctu_x),
       .ctu_y_o          (buffer_ctu_y),
-      .rd_en_i          (1'b0),
-      .rd_buffer_i      (1'b0),
-      .rd_row_i         ('0),
+      .rd_en_i          (src_read),
+      .rd_buffer_i      (fme_src_buffer_i),
+      .rd_row_i         (src_read_row),
       .rd_data_o        (src_read_data)
   );
+
+  // Source reads of refinement, one requester a cycle in fixed order
+  logic [Lanes-1:0][FmeSlots-1:0][5:0] src_read_x_q;
+
+  always_comb begin
+    src_read = 1'b0;
+    src_read_row = '0;
+    fme_src_gnt_o = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < FmeSlots; slot++) begin
+        if (fme_src_en_i[lane][slot] && !src_read) begin
+          src_read = 1'b1;
+          src_read_row = fme_src_y_i[lane][slot];
+          fme_src_gnt_o[lane][slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < FmeSlots; slot++) begin
+        if (fme_src_gnt_o[lane][slot]) src_read_x_q[lane][slot] <= fme_src_x_i[lane][slot];
+      end
+    end
+  end
+
+  // Columns past the CTU belong to masked 4x4 blocks and read the last column
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < FmeSlots; slot++) begin
+        for (int sample = 0; sample < 8; sample ++) begin
+          logic [6:0] column;
+          column = 7'(src_read_x_q[lane][slot]) + 7'(sample);
+          fme_src_data_o[lane][slot][sample] = src_read_data[column[6]?6'd63 : column[5:0]];
+        end
+      end
+    end
+  end
 
   // Source buffers are held until both the search (the truncated copy in
   // tme_hv) and the refinement window of their CTU are done
@@ -251,7 +306,12 @@ module tme_win
     logic [5:0] alloc_ctu_y;
     logic [SlotBits-1:0] alloc_slot;
     logic [$clog2(Cfg.HSlots)-1:0] h_slot;
-    logic [StripCols-1:0][Cfg.SampleBits-1:0] read_data;
+    logic [Cfg.FullSlots-1:0] slot_ready;
+    logic [Cfg.FullSlots-1:0][5:0] slot_strip;
+    logic [Cfg.FullSlots-1:0][5:0] slot_ctu_y;
+    logic [Cfg.FullSlots-1:0] ram_en;
+    logic [Cfg.FullSlots-1:0][RowBits-1:0] ram_row;
+    logic [Cfg.FullSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] ram_data;
     logic landed;
     logic err;
     logic refine_ok;
@@ -322,10 +382,34 @@ module tme_win
         .refine_ctu_y_i (mark_y_q),
         .refine_landed_o(refine_ok),
         .refine_err_o   (refine_bad),
-        .rd_en_i        (1'b0),
-        .rd_slot_i      ('0),
-        .rd_row_i       ('0),
-        .rd_data_o      (read_data)
+        .slot_ready_o   (slot_ready),
+        .slot_strip_o   (slot_strip),
+        .slot_ctu_y_o   (slot_ctu_y),
+        .rd_en_i        (ram_en),
+        .rd_row_i       (ram_row),
+        .rd_data_o      (ram_data)
+    );
+
+    tme_win_read #(
+        .Cfg       (Cfg),
+        .Requesters(FmeSlots)
+    ) u_read (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .width_i     (job_i.width),
+        .height_i    (job_i.height),
+        .ctu_y_i     (fme_ctu_y_i[lane]),
+        .slot_ready_i(slot_ready),
+        .slot_strip_i(slot_strip),
+        .slot_ctu_y_i(slot_ctu_y),
+        .ram_en_o    (ram_en),
+        .ram_row_o   (ram_row),
+        .ram_data_i  (ram_data),
+        .en_i        (fme_ref_en_i[lane]),
+        .x_i         (fme_ref_x_i[lane]),
+        .y_i         (fme_ref_y_i[lane]),
+        .gnt_o       (fme_ref_gnt_o[lane]),
+        .data_o      (fme_ref_data_o[lane])
     );
 
     always_comb begin
@@ -337,9 +421,6 @@ module tme_win
     assign refine_landed[lane] = refine_ok || !lane_enabled[lane];
     assign refine_err[lane] = refine_bad && lane_enabled[lane];
 
-    // The read port waits for refinement
-    logic unused_read;
-    assign unused_read = ^read_data;
   end
 
   // Streams without a lane in this build stay quiet
@@ -511,7 +592,7 @@ module tme_win
 
   // Fields not used here
   logic unused_fields;
-  assign unused_fields = ^{src_read_data, fetch_done, strips_done, beat_q.beat[4:2]};
+  assign unused_fields = ^{fetch_done, strips_done, beat_q.beat[4:2]};
 
   // Checks
   a_one_beat :

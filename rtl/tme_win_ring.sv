@@ -61,11 +61,14 @@ module tme_win_ring
     output logic       refine_landed_o,
     output logic       refine_err_o,
 
-    // Read port, one strip row a cycle after the request
-    input  logic                                     rd_en_i,
-    input  logic [ SlotBits-1:0]                     rd_slot_i,
-    input  logic [  RowBits-1:0]                     rd_row_i,
-    output logic [StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
+    // Landed slots for refinement, and a read port per slot, one strip row a cycle after the
+    // request
+    output logic [Cfg.FullSlots-1:0]                                    slot_ready_o,
+    output logic [Cfg.FullSlots-1:0][          5:0]                     slot_strip_o,
+    output logic [Cfg.FullSlots-1:0][          5:0]                     slot_ctu_y_o,
+    input  logic [Cfg.FullSlots-1:0]                                    rd_en_i,
+    input  logic [Cfg.FullSlots-1:0][  RowBits-1:0]                     rd_row_i,
+    output logic [Cfg.FullSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
 );
 
   localparam int unsigned Slots = Cfg.FullSlots;
@@ -260,15 +263,20 @@ module tme_win_ring
   end
 
   // Slots
-  row_t [SlotRange-1:0] slot_data;
-  logic [ SlotBits-1:0] rd_slot_q;
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_ready_o[slot] = valid_q[slot] && landed_q[slot];
+      slot_strip_o[slot] = strip_q[slot];
+      slot_ctu_y_o[slot] = ctu_y_q[slot];
+    end
+  end
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     logic write;
     logic read;
 
     assign write = write_q && write_slot_q == SlotBits'(slot);
-    assign read  = rd_en_i && rd_slot_i == SlotBits'(slot);
+    assign read  = rd_en_i[slot];
 
     tme_ram_sp #(
         .Depth(full_rows(Cfg)),
@@ -277,25 +285,15 @@ module tme_win_ring
         .clk_i  (clk_i),
         .en_i   (write || read),
         .we_i   (write),
-        .addr_i (write ? write_row_q : rd_row_i),
+        .addr_i (write ? write_row_q : rd_row_i[slot]),
         .wdata_i(padded),
-        .rdata_o(slot_data[slot])
+        .rdata_o(rd_data_o[slot])
     );
 
     a_no_meeting :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
     else $error("tme_win_ring: writer and reader meet on slot %0d", slot);
   end
-
-  for (genvar slot = Slots; slot < SlotRange; slot++) begin : g_no_slot
-    assign slot_data[slot] = '0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) rd_slot_q <= rd_slot_i;
-  end
-
-  assign rd_data_o = slot_data[rd_slot_q];
 
   // Checks
   a_alloc_free :
@@ -308,7 +306,7 @@ module tme_win_ring
   else $error("tme_win_ring: beat for slot %0d that is not waiting for data", beat_slot_i);
 
   a_read_landed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> landed_q[rd_slot_i])
-  else $error("tme_win_ring: read of slot %0d before it landed", rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_en_i & ~landed_q[Slots-1:0]) == '0)
+  else $error("tme_win_ring: read of a slot before it landed");
 
 endmodule

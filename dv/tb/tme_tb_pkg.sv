@@ -19,6 +19,7 @@ package tme_tb_pkg;
   // Reference model
   import "DPI-C" function void tme_model_init(int large_build);
   import "DPI-C" function void tme_model_reset();
+  import "DPI-C" function void tme_model_build_refinement(int built);
   import "DPI-C" function void tme_model_apb_write(
     int unsigned offset,
     int unsigned value

@@ -58,7 +58,7 @@ module tb_fme #(
   );
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   job_t job;
   logic job_start;
   logic abort;
@@ -72,6 +72,9 @@ module tb_fme #(
   pu_result_t up_res;
   logic up_release;
   logic [Slots-1:0] ref_rd_en;
+  logic [Slots-1:0] ref_rd_gnt;
+  logic [Slots-1:0] src_rd_gnt;
+  bit stall;
   logic signed [Slots-1:0][13:0] ref_rd_x;
   logic signed [Slots-1:0][13:0] ref_rd_y;
   logic [Slots-1:0][PatchSide-1:0][Bits-1:0] ref_rd_data;
@@ -83,11 +86,12 @@ module tb_fme #(
   logic out_ready;
   ctu_token_t out_tok;
   search_info_t out_info;
-  logic refined;
   logic [PuIndexBits-1:0] res_addr;
   pu_result_t res;
   logic res_release;
   logic idle;
+  logic [5:0] fme_ctu_y;
+  logic src_buffer;
 
   tme_fme #(
       .Cfg (Cfg),
@@ -108,10 +112,12 @@ module tb_fme #(
       .up_res_i     (up_res),
       .up_release_o (up_release),
       .ref_rd_en_o  (ref_rd_en),
+      .ref_rd_gnt_i (ref_rd_gnt),
       .ref_rd_x_o   (ref_rd_x),
       .ref_rd_y_o   (ref_rd_y),
       .ref_rd_data_i(ref_rd_data),
       .src_rd_en_o  (src_rd_en),
+      .src_rd_gnt_i (src_rd_gnt),
       .src_rd_x_o   (src_rd_x),
       .src_rd_y_o   (src_rd_y),
       .src_rd_data_i(src_rd_data),
@@ -119,10 +125,11 @@ module tb_fme #(
       .out_ready_i  (out_ready),
       .out_tok_o    (out_tok),
       .out_info_o   (out_info),
-      .refined_o    (refined),
       .res_addr_i   (res_addr),
       .res_o        (res),
       .res_release_i(res_release),
+      .ctu_y_o      (fme_ctu_y),
+      .src_buffer_o (src_buffer),
       .idle_o       (idle)
   );
 
@@ -141,19 +148,27 @@ module tb_fme #(
     for (int slot = 0; slot < Slots; slot++) begin
       ref_rd_data[slot] <= 'x;
       src_rd_data[slot] <= 'x;
-      if (ref_rd_en[slot]) begin
+      if (ref_rd_en[slot] && ref_rd_gnt[slot]) begin
         for (int i = 0; i < PatchSide; i++) begin
           ref_rd_data[slot][i] <= Bits'(ref_pic[clamp(int'($signed(ref_rd_y[slot])), 0, Height-1)][
                                         clamp(int'($signed(ref_rd_x[slot]))+i, 0, Width-1)]);
         end
       end
-      if (src_rd_en[slot]) begin
+      if (src_rd_en[slot] && src_rd_gnt[slot]) begin
         for (int i = 0; i < BlockSide; i++) begin
           src_rd_data[slot][i] <=
               Bits'(src_pic[clamp(64*int'(tok_held.ctu_y)+int'(src_rd_y[slot]), 0, Height-1)][
                     clamp(64*int'(tok_held.ctu_x)+int'(src_rd_x[slot])+i, 0, Width-1)]);
         end
       end
+    end
+  end
+
+  // Grants, withheld at random with +stall
+  always @(negedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      ref_rd_gnt[slot] <= !stall || $urandom_range(3) != 0;
+      src_rd_gnt[slot] <= !stall || $urandom_range(3) != 0;
     end
   end
 
@@ -302,10 +317,6 @@ module tb_fme #(
     cycles = cycle - start_cycle;
     $display("tb_fme: CTU (%0d,%0d) refine %0d bit10 %0d amp %0d: %0d cycles", cx, cy, refine,
              bit10, amp, cycles);
-    if (refined !== 1'(refine)) begin
-      $error("tb_fme: refined flag %0b, expected %0d", refined, refine);
-      errors++;
-    end
     if (out_tok !== tok_held) begin
       $error("tb_fme: token changed");
       errors++;
@@ -370,7 +381,10 @@ module tb_fme #(
 
   initial begin
     string scenario;
+    // Reset falls at time 0, so the asynchronous reset acts before the first edge
+    rst_n = 1'b0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
+    stall = $test$plusargs("stall");
     void'($value$plusargs("seed=%d", seed));
     tb_mem_init(32'h0020_0000);
     job_start = 1'b0;

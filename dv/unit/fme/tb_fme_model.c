@@ -73,24 +73,3 @@ int tb_fme_result(int p, int field) {
     default: return e->satd_valid;
   }
 }
-
-static int clip_value(int v, int max) { return v < 0 ? 0 : (v > max ? max : v); }
-
-/* SATD (low 24 bits) and SAD (high bits) of one 8x8 region at (x0, y0) */
-long long tb_fme_region(int x0, int y0, int qx, int qy) {
-  int pred[64];
-  int diff[64];
-  int depth = job.bit10 ? 10 : 8;
-  int shift = 14 - depth;
-  long long sad = 0;
-  tme_interpolate(&ref_plane, depth, x0, y0, 8, 8, qx, qy, pred);
-  for (int k = 0; k < 64; k++) {
-    int p = pred[k] + (1 << (shift - 1));
-    p = p >= 0 ? p >> shift : -((-p - 1) >> shift) - 1;
-    p = clip_value(p, (1 << depth) - 1);
-    int s = src_plane.full[(size_t)(y0 + k / 8 + TME_PAD) * (size_t)src_plane.pitch + (size_t)(x0 + k % 8 + TME_PAD)];
-    diff[k] = s - p;
-    sad += diff[k] < 0 ? -diff[k] : diff[k];
-  }
-  return (sad << 24) | tme_satd_block(diff, 8, 8);
-}

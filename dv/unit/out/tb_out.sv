@@ -242,6 +242,7 @@ module tb_out #(
       b[59] = ctu_mark[n].src_err;
       b[60] = ctu_mark[n].strip_err;
       b[61] = ctu_mark[n].field_err;
+      b[62] = job.refine;
       b[63] = job.temporal;
       b[67:66] = 2'(refs);
       b[127:112] = 16'(n);
