@@ -27,6 +27,11 @@ read_rtl {*}$read_args {*}$sources
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
+
+# Aim at 85% of the period. The estimate spends every spare picosecond on area at the default
+# aim, which leaves some path at the edge once layout adds its buffers; this tightens the target
+# and costs well under 1% of area.
+set_layout_estimate -figures {aim 0.85}
 read_sdc $sdc
 synthesize
 
