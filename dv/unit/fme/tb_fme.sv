@@ -187,6 +187,7 @@ module tb_fme #(
   int errors;
   int checked;
   int refined_pus;
+  int aborts;
   int range_x;
   int range_y;
   int bit10;
@@ -257,7 +258,7 @@ module tb_fme #(
   endtask
 
   // One CTU: integer results, predictors, mark and token, then the check
-  task automatic run_ctu(int cx, int cy, int refine, int edge_mvs);
+  task automatic run_ctu(int cx, int cy, int refine, int edge_mvs, int abort_after = 0);
     int start_cycle;
     int cycles;
     lambda = draw(0, 3) == 0 ? 0 : draw(1, 3000);
@@ -312,6 +313,27 @@ module tb_fme #(
     start_cycle = cycle;
     @(negedge clk);
     tok_valid = 1'b0;
+
+    // Abort in mid-refinement: nothing is offered, and the unit goes idle
+    if (abort_after > 0) begin
+      repeat (abort_after) begin
+        @(negedge clk);
+        if (out_valid) begin
+          $error("tb_fme: CTU offered before the abort");
+          errors++;
+        end
+      end
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      repeat (4) @(negedge clk);
+      if (!idle || out_valid) begin
+        $error("tb_fme: not idle after the abort");
+        errors++;
+      end
+      aborts++;
+      return;
+    end
 
     while (!out_valid) @(negedge clk);
     cycles = cycle - start_cycle;
@@ -398,6 +420,7 @@ module tb_fme #(
     errors = 0;
     checked = 0;
     refined_pus = 0;
+    aborts = 0;
     cycle = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -406,6 +429,14 @@ module tb_fme #(
     run_ctu(0, 0, 1, 0);
     run_ctu(3, 1, 1, 1);
     run_ctu(1, 2, 1, 1);
+    if (scenario == "abort") begin
+      start_job(1, 0);
+      run_ctu(2, 1, 1, 0, draw(1, 3000));
+      start_job(1, 0);
+      run_ctu(1, 1, 1, 0, draw(100, 2000));
+      start_job(1, 0);
+      run_ctu(0, 1, 1, 1);
+    end
     if (scenario == "long") begin
       start_job(1, 1);
       run_ctu(2, 2, 1, 0);
@@ -415,7 +446,8 @@ module tb_fme #(
     start_job(0, 0);
     run_ctu(2, 0, 0, 0);
 
-    if (releases != (scenario == "long" ? 6 : 4)) begin
+    if (releases < 4 + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0) ||
+        releases > 4 + aborts + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0)) begin
       $error("tb_fme: %0d upstream releases", releases);
       errors++;
     end

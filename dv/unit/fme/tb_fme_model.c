@@ -3,6 +3,10 @@
 
 #include "../../model/tme_model_int.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static tme_build_t build;
 static tme_job_t job;
 static tme_plane_t src_plane;
@@ -73,3 +77,7 @@ int tb_fme_result(int p, int field) {
     default: return e->satd_valid;
   }
 }
+
+#ifdef __cplusplus
+}
+#endif
