@@ -27,10 +27,10 @@ yet, and a test marked failing is in the known-issues list of the README.
      - A landed bit per ring slot and lane. Refinement starts a CTU only when
        every strip of its window has landed. Strips outside the picture count
        as landed.
-     - Refinement is not built yet, so nothing reads the extra columns. The
-       landed bits gate the search window today, covered by
-       ``top_slow_memory_edge`` (slow memory, best MV at the range edge).
-       The refinement case is planned with refinement.
+     - ``top_slow_memory_edge`` (slow memory, best MV at the range edge) for
+       the search window, and ``top_refine_slow_memory_edge`` in both builds
+       with refinement reading the extra columns, bit-exact against the
+       model. Passing.
    * - 2
      - In a 128x128 picture CTU 2 (row 1) would start its search before CTU 0's
        line-buffer entries are written, and from 129 to 256 wide the outcome
@@ -65,16 +65,18 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Two PU groups interleaved, and a cycle-exact schedule in the
        specification.
-     - Throughput run of the large build with refinement. Planned with
-       refinement.
+     - ``top_refine_throughput_large`` measures 7,336 cycles per CTU, a known
+       issue: the four loaders of a lane wait for the one-port ring slots and
+       the one source read port. With free reads the refinement unit test
+       (``fme_large``) measures 2,811.
    * - 6
      - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
        1,088 cycles instead of 272.
      - high
      - Four independent 8x8 block slots per cycle (sixteen 4x4), each with its
        own PU and phase.
-     - Throughput run and the refinement unit test measuring cycles per CTU.
-       Planned with refinement.
+     - ``fme_large`` and ``fme_small`` measure 2,811 and 9,357 cycles per CTU
+       with every read granted, the same for every CTU. Passing.
    * - 7
      - A temporal start at x = -140 with offsets 0 and 1 clamps both to -128,
        so odd x near the edge was never visited. Clamping before the offset
