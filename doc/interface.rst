@@ -45,7 +45,7 @@ differ are given per build as large / small.
      - 172
    * - Drain bound
      - 16,384 cycles
-     - 8,192 cycles
+     - 16,384 cycles
 
 The read limit of 64 bursts in flight keeps the requirements' bytes in flight
 (16 x 512 bytes and 8 x 512 bytes) with the row-sized bursts that a strip fetch
@@ -751,14 +751,17 @@ Refinement
 
 With the refinement flag set, each lane refines every 2Nx2N PU and, for each CU
 of 16x16 and above, both PUs of the split with the least summed integer cost
-(ties to the lower PU index). A PU is evaluated at 9 half-sample positions (the
+(ties to the lower PU index). Only the splits that the job enables compete, so
+without AMP the choice is between 2NxN and Nx2N. The PUs of D are refined at
+full resolution on their rectangles of the 64x64 CU. A PU is evaluated at 9 half-sample positions (the
 integer best and its 8 neighbours at +-2 quarter samples) and then at the 8
 quarter-sample neighbours of the half-sample winner, interpolated with the HEVC
 8-tap luma filter and its 14-bit intermediate precision from the full-precision
 reference. Positions outside [-4 range_x, 4 range_x - 4] x
 [-4 range_y, 4 range_y - 4] are not eligible. The distortion is the 8x8
-Hadamard SATD (4x4 for PUs with a side of 4 or 12), normalized as in HM, and
-shifted right by bit depth minus 8. The cost is the SATD plus the lambda term
+Hadamard SATD (4x4 for PUs with a side of 4 or 12), normalized per block as
+in HM, summed over the PU and then shifted right by bit depth minus 8. The
+full-precision SAD takes the same shift on the PU total. The cost is the SATD plus the lambda term
 against the unit's MVP, and the same tracker order picks the winner. The
 reported SAD is the full-precision SAD at the winning MV in 8-bit units. PUs
 not refined keep their integer result with SATD marked not computed. A

@@ -116,7 +116,7 @@ package tme_pkg;
     HSlots: 4,
     VSlots: 3,
     RecordBeats: 172,
-    DrainBound: 8192
+    DrainBound: 16384
   };
 
   // Strip heights of the rings
