@@ -19,8 +19,8 @@ TAPS = np.array(
 )
 
 
-def texture(rng, width, height, top):
-    """Band-limited noise at three scales, stretched to the full sample range."""
+def texture(rng, width, height, top, contrast):
+    """Band-limited noise at three scales, at a fixed standard deviation around mid-range."""
     picture = np.zeros((height, width))
     for cell, weight in ((32, 1.0), (8, 0.7), (2, 0.35)):
         grid = rng.standard_normal((height // cell + 3, width // cell + 3))
@@ -33,9 +33,12 @@ def texture(rng, width, height, top):
         top_row = grid[y0][:, x0] * (1 - fx) + grid[y0][:, x0 + 1] * fx
         bottom_row = grid[y0 + 1][:, x0] * (1 - fx) + grid[y0 + 1][:, x0 + 1] * fx
         picture += weight * (top_row * (1 - fy) + bottom_row * fy)
-    picture -= picture.min()
-    picture *= top / picture.max()
-    return np.rint(picture).astype(np.int64)
+    # Scale by the standard deviation rather than the extremes, because one outlying sample
+    # would otherwise set the contrast and with it the difficulty of the whole picture
+    picture -= picture.mean()
+    picture *= contrast * (top + 1) / 256 / picture.std()
+    picture += (top + 1) / 2
+    return np.clip(np.rint(picture), 0, top).astype(np.int64)
 
 
 def filter_rows(window, frac, size):
@@ -76,6 +79,9 @@ def main():
     parser.add_argument("--height", type=int, default=128)
     parser.add_argument("--bits", type=int, choices=(8, 10), default=8)
     parser.add_argument("--range", type=int, default=48, help="largest |MV| in samples")
+    parser.add_argument(
+        "--contrast", type=float, default=32.0, help="texture deviation in 8-bit codes"
+    )
     parser.add_argument("--sigma", type=float, default=6.0)
     parser.add_argument("--impulse", type=float, default=0.01)
     parser.add_argument("--seed", type=int, default=1)
@@ -85,7 +91,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     top = (1 << args.bits) - 1
     scale = 1 << (args.bits - 8)
-    reference = texture(rng, args.width, args.height, top)
+    reference = texture(rng, args.width, args.height, top, args.contrast)
     source = np.zeros_like(reference)
     lines = []
     # Each block's reference, filter taps included, stays inside the picture, because motion
