@@ -65,10 +65,9 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Two PU groups interleaved, and a cycle-exact schedule in the
        specification.
-     - ``top_refine_throughput_large`` measures 7,336 cycles per CTU, a known
-       issue: the four loaders of a lane wait for the one-port ring slots and
-       the one source read port. With free reads the refinement unit test
-       (``fme_large``) measures 2,811.
+     - ``top_refine_throughput_large`` measures 2,864 cycles per CTU, and
+       refinement of each CTU takes the 2,811 cycles that the unit test
+       (``fme_large``) measures with free reads. Passing.
    * - 6
      - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
        1,088 cycles instead of 272.

@@ -112,9 +112,18 @@ and strip beat to the tme_hv of the lane, and issues the fetch tokens and marks.
 Ring slots are released by ``search_done_i`` (H and V strips of the oldest
 searched CTU are no longer needed) and by ``window_done_i`` (the full-precision
 window of the oldest CTU is no longer needed; in this revision tme_top drives
-it when the CTU's record has been sent). Refinement reads the full-precision
-rings and the source buffers through ports that grant a request when its RAMs
-are free that cycle.
+it when the CTU's record has been sent). A source buffer is released by
+``search_done_i`` and ``refine_done_i`` together, so the source of CTU n+1 can
+land while the record of CTU n-1 is still being sent.
+
+Refinement reads the full-precision rings and the source buffers through ports
+that grant a request when its RAM bank is free that cycle. Every strip slot of
+a ring has Cfg.FmeRate / 64 one-port banks (four in the large build, one in the
+small one), and ring row r is placed in bank r modulo that count. Each source
+buffer has
+eight one-port banks, and source row r is placed in bank r mod 8. The writer
+of a strip or of a source buffer never meets a reader, because refinement only
+reads slots that have landed and buffers whose source is in.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +144,7 @@ are free that cycle.
      - out
      - Source and strip beats for tme_hv (type defined by tme_win and tme_hv
        in tme_pkg)
-   * - search_done_i, window_done_i
+   * - search_done_i, refine_done_i, window_done_i
      - in
      - Release pulses, one per CTU in order
    * - fme_ref_en_i[lane][slot], fme_ref_x_i, fme_ref_y_i, fme_ctu_y_i[lane]
@@ -146,14 +155,15 @@ are free that cycle.
    * - fme_ref_gnt_o, fme_ref_data_o
      - out
      - Grant in the cycle of the request, in slot order among requests whose
-       ring slots are free. Samples a cycle after the grant
+       bank is free in their ring slots. Samples a cycle after the grant
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
        Columns past 63 read column 63
    * - fme_src_gnt_o, fme_src_data_o
      - out
-     - One grant a cycle, lane 0 slot 0 first. Samples a cycle after the grant
+     - Grant in the cycle of the request, lane 0 slot 0 first among requests
+       whose bank is free. Samples a cycle after the grant
    * - idle_o
      - out
      - No fetch in progress
@@ -343,11 +353,31 @@ Each slot has its own patch buffer and loader. A region's patch is the 16x16
 reference block at the PU's integer MV, from 4 samples left and above the
 region to 4 right and below its far edge (the 8-tap halo plus one sample each
 way for the fractional neighbours), and the region's 8x8 source block. The
-loader reads one 16-sample reference row and one 8-sample source row per cycle,
-so a region takes 16 cycles to load. Patches are kept for three groups: the one waiting for its quarter
-step, the one in its half step and the one being loaded. A group's patches are
-loaded once its CU words have been copied, and a buffer is reused when the
-winners of its group have been written.
+loader reads up to one 16-sample reference row and one 8-sample source row per
+cycle, and a region takes 16 cycles to load. Patches are kept for three groups:
+the one waiting for its quarter step, the one in its half step and the one
+being loaded. A group's patches are loaded once its CU words have been copied,
+and a buffer is reused when the winners of its group have been written.
+
+The loaders of a lane share the ring banks of tme_win, and the loaders of both
+lanes share the source banks. We keep them apart with a bank phase, a 3-bit
+count from reset that every lane runs on the same clock. In the cycle with
+phase p, loader s of lane l owns ring bank (p + s) mod 4 and source bank
+(p + 4l + s) mod 8, and it asks only for a row that lies in a bank it owns.
+Over any 16 cycles a loader owns each ring bank four times and each source
+bank twice, which covers the 16 reference rows and 8 source rows of a region.
+For example, loader 2 of lane 0 with a patch starting at ring row 41 (bank 1)
+owns bank 0 at phases 2 and 6, where it reads the next of patch rows 3, 7, 11
+and 15, and bank 1 at phases 3 and 7, where it reads the next of rows 0, 4, 8
+and 12. The loaders therefore never meet, and every request is granted at
+once.
+
+Rows that fall outside the picture or the ring would be clamped by tme_win to
+an edge row, which lies in a bank that another loader owns. The loader clamps
+them itself instead. It reads each distinct row of the patch once and writes
+an edge row into every patch row that takes it, so a patch whose top row lies
+10 rows above the picture reads only picture rows 0 to 5. A region still takes
+its 16 cycles, so the cycles of a CTU stay independent of the MVs.
 
 Groups and steps
 ~~~~~~~~~~~~~~~~
@@ -450,18 +480,33 @@ to the offer to tme_out:
 
 The cycles depend only on the build and the job's refinement flag, never on
 the content, the chosen splits or the AMP flag, because a region that a split
-leaves idle still takes its load and issue cycles. The two lanes of the large
-build therefore finish every CTU in the same cycle. A loader that reads two reference rows a cycle would
-make refinement bound by the datapath (about 2,150 and 7,900 cycles). That
-needs a second row read per strip slot of the ring, which tme_win does not
-have.
+leaves idle or that clamping shortens still takes its 16 load cycles. The two
+lanes of the large build therefore finish every CTU in the same cycle. A loader
+that reads two reference rows a cycle would make refinement bound by the
+datapath (about 2,150 and 7,900 cycles). That needs eight ring banks per strip
+slot and two read ports per loader in tme_win.
 
-In the top level the small build's single loader is always granted, and the
-throughput run with refinement gives 9,415 cycles per CTU. In the large build
-the four loaders of a lane meet on the one-port ring slots and share the one
-source read port, which stretches refinement to about 7,300 cycles per CTU.
-Refinement of the large build therefore misses its CTU period until the source
-block has a read port per slot and the ring rows are banked.
+In the top level the loaders are granted every read as well, so refinement of
+a CTU takes the same cycles as in the unit testbench. The throughput run
+(two CTU rows of a 3840-wide picture, one reference, 64 cycles of read
+latency) measures the whole pipeline:
+
+.. list-table:: Top-level throughput with refinement
+   :header-rows: 1
+
+   * - Build
+     - Cycles per CTU
+     - Target
+   * - Large, 10 bits
+     - 2,864
+     - 3,100
+   * - Small, 8 bits
+     - 9,415
+     - 12,500
+
+In the large build the period is longer than refinement alone, because the
+source of CTU n+1 can only be fetched once refinement of CTU n-1 has released
+its source buffer, and the search of CTU n+1 follows that fetch.
 
 Ports
 ~~~~~
@@ -486,7 +531,7 @@ Ports
      - out, in, out, out, in
      - 16 reference samples from picture position (x, y), a cycle after the
        grant. Positions outside the picture read the nearest edge sample.
-       A request is held until it is granted
+       A request that is not granted may be replaced by another row
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
      - 8 source samples of the CTU from (x, y), a cycle after the grant

@@ -659,6 +659,15 @@ module tme_fme
     end
   end
 
+  // Bank phase of the loaders. Every lane counts from reset on the same clock, so the loaders of
+  // both lanes own different source banks in every cycle.
+  logic [2:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) phase_q <= '0;
+    else phase_q <= phase_q + 1'b1;
+  end
+
   // Slots and their loaders
   logic [Slots-1:0] result_valid;
   logic [Slots-1:0][19:0] result_satd;
@@ -673,6 +682,7 @@ module tme_fme
 
     tme_fme_load #(
         .Cfg  (Cfg),
+        .Lane (Lane),
         .Slot (slot),
         .Depth(PatchDepth)
     ) u_load (
@@ -685,6 +695,8 @@ module tme_fme
         .buffer_i     (fill_buffer),
         .ctu_x_i      (tok_q.ctu_x),
         .ctu_y_i      (tok_q.ctu_y),
+        .height_i     (job_i.height),
+        .phase_i      (phase_q),
         .busy_o       (load_busy[slot]),
         .ref_rd_en_o  (ref_rd_en_o[slot]),
         .ref_rd_gnt_i (ref_rd_gnt_i[slot]),

@@ -1,12 +1,19 @@
 // Patch loader of one slot: reference and source blocks of the slot's regions
+//
+// The ring rows and the source rows are interleaved over one-port banks, and in every cycle each
+// loader owns one bank of each, picked by a phase that all loaders share plus the loader's own
+// number. We read the rows of a region in the order that follows the owned banks, so the loaders
+// never meet while every grant comes, and a region takes 16 cycles.
 module tme_fme_load
   import tme_pkg::*;
   import tme_fme_pkg::*;
 #(
     parameter tme_cfg_t Cfg = TmeCfgSmall,
+    parameter int unsigned Lane = 0,
     parameter int unsigned Slot = 0,
     parameter int unsigned Depth = 48,
     localparam int unsigned Slots = Cfg.FmeRate / 64,
+    localparam int unsigned PhaseBits = 3,
     localparam int unsigned PerBuffer = MaxRegions / Slots,
     localparam int unsigned Bits = Cfg.SampleBits,
     localparam int unsigned AddrBits = $clog2(Depth),
@@ -16,13 +23,15 @@ module tme_fme_load
     input logic rst_ni,
     input logic clear_i,
 
-    input  logic             start_i,
-    input  group_id_t        id_i,
-    input  group_ctx_t       ctx_i,
-    input  logic       [1:0] buffer_i,
-    input  logic       [5:0] ctu_x_i,
-    input  logic       [5:0] ctu_y_i,
-    output logic             busy_o,
+    input  logic                       start_i,
+    input  group_id_t                  id_i,
+    input  group_ctx_t                 ctx_i,
+    input  logic       [          1:0] buffer_i,
+    input  logic       [          5:0] ctu_x_i,
+    input  logic       [          5:0] ctu_y_i,
+    input  logic       [         12:0] height_i,
+    input  logic       [PhaseBits-1:0] phase_i,
+    output logic                       busy_o,
 
     output logic                                  ref_rd_en_o,
     input  logic                                  ref_rd_gnt_i,
@@ -52,8 +61,18 @@ module tme_fme_load
   logic [6:0] region_q;
   logic [AddrBits-1:0] base_q;
   logic [AddrBits-1:0] index_q;
-  logic [4:0] row_q;
-  logic [3:0] src_row_q;
+  logic [3:0] row_q;
+  logic [PatchSide-1:0] ref_done_q;
+  logic [BlockSide-1:0] src_done_q;
+  logic [PatchSide-1:0] ref_done;
+  logic [BlockSide-1:0] src_done;
+  imv_t next_mv;
+  logic [12:0] span_start_q;
+  logic [3:0] span_skip_q;
+  logic [3:0] span_last_q;
+  logic [12:0] span_start;
+  logic [3:0] span_skip;
+  logic [3:0] span_last;
   logic ref_go;
   logic src_go;
   logic complete;
@@ -63,12 +82,44 @@ module tme_fme_load
   logic [6:0] next_region;
   region_t desc;
 
-  // The next region is described during the last row of the current one. A region that the
+  // The next region is described during the last cycle of the current one. A region that the
   // chosen split leaves idle takes its 16 cycles without reads, which keeps the cycles of a CTU
   // the same whatever the split.
   assign regions = group_regions(Cfg, group_kind(id_q));
   assign next_region = (state_q == LoadDescribe) ? region_q : region_q + 7'(Slots);
   assign desc = region_of(Cfg, id_q, next_region, ctx_q);
+  assign next_mv = desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
+
+  // Rows of the next patch. Rows outside the picture or the ring take the nearest edge row, so we
+  // read the span of distinct rows once and write each edge row into every patch row that takes
+  // it. A read of a clamped row would go to another loader's bank.
+  localparam int unsigned Above = Cfg.RangeY + FmeMarginLeft;
+  localparam int unsigned PatchMargin = (PatchSide - BlockSide) / 2;
+  localparam int unsigned Rows = full_rows(Cfg);
+
+  logic signed [14:0] ctu_top;
+  logic signed [14:0] ring_top;
+  logic signed [14:0] ring_first;
+  logic signed [14:0] ring_last;
+  logic signed [14:0] picture_last;
+  logic signed [14:0] patch_top;
+  logic signed [14:0] patch_bottom;
+  logic signed [14:0] span_end;
+
+  assign ctu_top = $signed({3'd0, ctu_y_i, 6'd0});
+  assign ring_top = ctu_top - 15'(Above);
+  assign ring_first = (ring_top < 0) ? 15'sd0 : ring_top;
+  assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
+  assign ring_last = (ring_top + 15'(Rows - 1) > picture_last) ? picture_last :
+      ring_top + 15'(Rows - 1);
+  assign patch_top = ctu_top + 15'(desc.y) + 15'(next_mv.y) - 15'(PatchMargin);
+  assign patch_bottom = patch_top + 15'(PatchSide - 1);
+  assign span_start = 13'((patch_top < ring_first) ? ring_first :
+                          (patch_top > ring_last) ? ring_last : patch_top);
+  assign span_end = (patch_bottom < ring_first) ? ring_first :
+      (patch_bottom > ring_last) ? ring_last : patch_bottom;
+  assign span_skip = 4'($signed({2'b00, span_start}) - patch_top);
+  assign span_last = 4'(span_end - $signed({2'b00, span_start}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,9 +130,13 @@ module tme_fme_load
       base_q <= '0;
       index_q <= '0;
       row_q <= '0;
-      src_row_q <= '0;
+      ref_done_q <= '0;
+      src_done_q <= '0;
       desc_q <= '0;
       mv_q <= '0;
+      span_start_q <= '0;
+      span_skip_q <= '0;
+      span_last_q <= '0;
     end else if (clear_i) begin
       state_q <= LoadIdle;
     end else begin
@@ -98,20 +153,29 @@ module tme_fme_load
         end
         LoadDescribe: begin
           desc_q <= desc;
-          mv_q <= desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
+          mv_q <= next_mv;
+          span_start_q <= span_start;
+          span_skip_q <= span_skip;
+          span_last_q <= span_last;
           row_q <= '0;
-          src_row_q <= '0;
+          ref_done_q <= '0;
+          src_done_q <= '0;
           if (region_q >= regions) state_q <= LoadIdle;
           else state_q <= LoadRead;
         end
         LoadRead: begin
-          if (ref_go || !desc_q.valid) row_q <= row_q + 1'b1;
-          if (src_go) src_row_q <= src_row_q + 1'b1;
+          if (row_q != 4'(PatchSide - 1)) row_q <= row_q + 1'b1;
+          ref_done_q <= ref_done;
+          src_done_q <= src_done;
           if (complete) begin
             desc_q <= desc;
-            mv_q <= desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
+            mv_q <= next_mv;
+            span_start_q <= span_start;
+            span_skip_q <= span_skip;
+            span_last_q <= span_last;
             row_q <= '0;
-            src_row_q <= '0;
+            ref_done_q <= '0;
+            src_done_q <= '0;
             region_q <= next_region;
             index_q <= index_q + 1'b1;
             if (next_region >= regions) state_q <= LoadIdle;
@@ -122,31 +186,68 @@ module tme_fme_load
     end
   end
 
-  // Reads, one reference row and one source row a cycle when granted. A region is complete in
-  // the cycle of its last grant, and an idle region after its 16 cycles.
+  // Owned banks. Ring rows are counted from the ring's top, RangeY + 3 rows above the CTU, and
+  // the bank of a ring row is the row modulo the loaders of a lane. Source rows use eight banks
+  // shared by the loaders of both lanes.
+  localparam int unsigned RefBanks = Slots;
+
+  logic [3:0] ref_owned;
+  logic [3:0] ref_first;
+  logic [3:0] ref_offset;
+  logic [2:0] src_row;
+  logic [3:0] ref_row;
+  logic ref_pending;
+  logic [PatchSide-1:0] ref_beyond;
+
+  assign ref_owned = 4'(phase_i) + 4'(Slot);
+  assign ref_first = 4'(span_start_q) + 4'(Above);
+  assign ref_offset = (ref_owned - ref_first) & 4'(RefBanks - 1);
+  assign src_row = 3'(phase_i) + 3'(Lane * Slots + Slot) - desc_q.y[2:0];
+
+  always_comb begin
+    ref_row = '0;
+    ref_pending = 1'b0;
+    for (int row = PatchSide - 1; row >= 0; row--) begin
+      ref_beyond[row] = 4'(row) > span_last_q;
+      if ((4'(row) & 4'(RefBanks - 1)) == ref_offset && !ref_done_q[row] && !ref_beyond[row]) begin
+        ref_row = 4'(row);
+        ref_pending = 1'b1;
+      end
+    end
+  end
+
+  // Reads, up to one reference row and one source row a cycle. A region is complete after 16
+  // cycles and its last grant, even when clamping leaves fewer rows to read, so the cycles of a
+  // CTU do not depend on its MVs and the two lanes stay in step.
   logic reading;
 
   assign reading = state_q == LoadRead && desc_q.valid;
-  assign ref_rd_en_o = reading && row_q != 5'(PatchSide);
-  assign src_rd_en_o = reading && src_row_q != 4'(BlockSide);
+  assign ref_rd_en_o = reading && ref_pending;
+  assign src_rd_en_o = reading && !src_done_q[src_row];
   assign ref_go = ref_rd_en_o && ref_rd_gnt_i;
   assign src_go = src_rd_en_o && src_rd_gnt_i;
-  assign complete = state_q == LoadRead && (desc_q.valid ?
-      (row_q == 5'(PatchSide) || (row_q == 5'(PatchSide - 1) && ref_go)) &&
-      (src_row_q == 4'(BlockSide) || (src_row_q == 4'(BlockSide - 1) && src_go)) :
-      row_q == 5'(PatchSide - 1));
+
+  always_comb begin
+    ref_done = ref_done_q;
+    src_done = src_done_q;
+    if (ref_go) ref_done[ref_row] = 1'b1;
+    if (src_go) src_done[src_row] = 1'b1;
+  end
+
+  assign complete = state_q == LoadRead && row_q == 4'(PatchSide - 1) &&
+      (!desc_q.valid || (&(ref_done | ref_beyond) && &src_done));
   assign ref_rd_x_o = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, desc_q.x})) +
-      14'(mv_q.x) - 14'sd4;
-  assign ref_rd_y_o = 14'(signed'({1'b0, ctu_y_i, 6'd0})) + 14'(signed'({1'b0, desc_q.y})) +
-      14'(mv_q.y) - 14'sd4 + 14'(row_q);
+      14'(mv_q.x) - 14'(PatchMargin);
+  assign ref_rd_y_o = 14'(span_start_q) + 14'(ref_row);
   assign src_rd_x_o = desc_q.x;
-  assign src_rd_y_o = desc_q.y + 6'(src_row_q[2:0]);
+  assign src_rd_y_o = desc_q.y + 6'(src_row);
 
   // Rows land a cycle after their grant, and the patch is written once its last row is in
   logic ref_valid_q;
   logic src_valid_q;
   logic last_q;
-  logic [3:0] land_row_q;
+  logic [3:0] land_low_q;
+  logic [3:0] land_high_q;
   logic [2:0] land_src_row_q;
   logic [AddrBits-1:0] land_index_q;
   logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_q;
@@ -167,10 +268,17 @@ module tme_fme_load
   end
 
   always_ff @(posedge clk_i) begin
-    if (ref_go) land_row_q <= row_q[3:0];
-    if (src_go) land_src_row_q <= src_row_q[2:0];
+    if (ref_go) begin
+      land_low_q  <= (ref_row == 4'd0) ? 4'd0 : span_skip_q + ref_row;
+      land_high_q <= (ref_row == span_last_q) ? 4'(PatchSide - 1) : span_skip_q + ref_row;
+    end
+    if (src_go) land_src_row_q <= src_row;
     if (complete) land_index_q <= base_q + index_q;
-    if (ref_valid_q) patch_q[land_row_q] <= ref_rd_data_i;
+    for (int row = 0; row < PatchSide; row++) begin
+      if (ref_valid_q && 4'(row) >= land_low_q && 4'(row) <= land_high_q) begin
+        patch_q[row] <= ref_rd_data_i;
+      end
+    end
     if (src_valid_q) source_q[land_src_row_q] <= src_rd_data_i;
     if (last_q) wr_addr_o <= land_index_q;
   end
@@ -179,7 +287,7 @@ module tme_fme_load
   assign busy_o = state_q != LoadIdle || ref_valid_q || src_valid_q || wr_en_o || last_q;
 
   logic unused;
-  assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad};
+  assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q.y};
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)

@@ -70,6 +70,7 @@ module tme_top
   mark_t                                                                    mark;
   logic                                                                     search_done;
   logic                                                                     window_done;
+  logic                                                                     refine_done;
 
   // Fork of fetched CTUs to the lanes
   logic                                                                     fetch_q_valid;
@@ -214,6 +215,7 @@ module tme_top
       .hv_beat_valid_o (hv_beat_valid),
       .hv_beat_o       (hv_beat),
       .search_done_i   (search_done),
+      .refine_done_i   (refine_done),
       .window_done_i   (window_done),
       .fme_ref_en_i    (fme_ref_en),
       .fme_ref_x_i     (fme_ref_x),
@@ -491,6 +493,8 @@ module tme_top
       fme_out_ready[lane] = refined_valid && refined_ready && lane_enabled[lane];
     end
   end
+
+  assign refine_done = refined_valid && refined_ready;
 
   // Output stage
   tme_out #(

@@ -34,6 +34,7 @@ module tme_win
     output hv_beat_t                 hv_beat_o,
 
     input logic search_done_i,
+    input logic refine_done_i,
     input logic window_done_i,
 
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_en_i,
@@ -56,6 +57,8 @@ module tme_win
   localparam int unsigned FmeSlots = Cfg.FmeRate / 64;
   localparam int unsigned SlotBits = $clog2(Cfg.FullSlots);
   localparam int unsigned RowBits = $clog2(full_rows(Cfg));
+  localparam int unsigned BankRowBits = $clog2((full_rows(Cfg) + FmeSlots - 1) / FmeSlots);
+  localparam int unsigned SrcReaders = Lanes * FmeSlots;
   localparam int unsigned StreamSource = 0;
   localparam int unsigned StreamField = 3;
   localparam int unsigned QpFlag = 15;
@@ -102,9 +105,10 @@ module tme_win
   temporal_t [1:0][NumUnits-1:0] buffer_temporal;
   logic [1:0][5:0] buffer_ctu_x;
   logic [1:0][5:0] buffer_ctu_y;
-  logic [CtuSize-1:0][Cfg.SampleBits-1:0] src_read_data;
-  logic src_read;
-  logic [5:0] src_read_row;
+  logic [SrcReaders-1:0][CtuSize-1:0][Cfg.SampleBits-1:0] src_read_data;
+  logic [SrcReaders-1:0] src_read;
+  logic [SrcReaders-1:0][5:0] src_read_row;
+  logic [SrcReaders-1:0] src_read_gnt;
 
   tme_win_fetch #(
       .Cfg(Cfg)
@@ -130,7 +134,8 @@ module tme_win
   );
 
   tme_win_src #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .Readers(SrcReaders)
   ) u_src (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -157,23 +162,19 @@ module tme_win
       .rd_en_i          (src_read),
       .rd_buffer_i      (fme_src_buffer_i),
       .rd_row_i         (src_read_row),
+      .rd_gnt_o         (src_read_gnt),
       .rd_data_o        (src_read_data)
   );
 
-  // Source reads of refinement, one requester a cycle in fixed order
+  // Source reads of refinement, one requester per loader
   logic [Lanes-1:0][FmeSlots-1:0][5:0] src_read_x_q;
 
   always_comb begin
-    src_read = 1'b0;
-    src_read_row = '0;
-    fme_src_gnt_o = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int slot = 0; slot < FmeSlots; slot++) begin
-        if (fme_src_en_i[lane][slot] && !src_read) begin
-          src_read = 1'b1;
-          src_read_row = fme_src_y_i[lane][slot];
-          fme_src_gnt_o[lane][slot] = 1'b1;
-        end
+        src_read[lane*FmeSlots+slot] = fme_src_en_i[lane][slot];
+        src_read_row[lane*FmeSlots+slot] = fme_src_y_i[lane][slot];
+        fme_src_gnt_o[lane][slot] = src_read_gnt[lane*FmeSlots+slot];
       end
     end
   end
@@ -193,18 +194,19 @@ module tme_win
         for (int sample = 0; sample < 8; sample ++) begin
           logic [6:0] column;
           column = 7'(src_read_x_q[lane][slot]) + 7'(sample);
-          fme_src_data_o[lane][slot][sample] = src_read_data[column[6]?6'd63 : column[5:0]];
+          fme_src_data_o[lane][slot][sample] =
+              src_read_data[lane*FmeSlots+slot][column[6]?6'd63 : column[5:0]];
         end
       end
     end
   end
 
   // Source buffers are held until both the search (the truncated copy in
-  // tme_hv) and the refinement window of their CTU are done
+  // tme_hv) and the refinement of their CTU are done
   logic [1:0] hv_busy_q;
   logic [1:0] full_busy_q;
   logic search_buffer_q;
-  logic window_buffer_q;
+  logic refine_buffer_q;
 
   assign buffer_free = !hv_busy_q[src_alloc_buffer_q] && !full_busy_q[src_alloc_buffer_q];
 
@@ -214,21 +216,21 @@ module tme_win
       full_busy_q <= '0;
       src_alloc_buffer_q <= 1'b0;
       search_buffer_q <= 1'b0;
-      window_buffer_q <= 1'b0;
+      refine_buffer_q <= 1'b0;
     end else if (job_start_i) begin
       hv_busy_q <= '0;
       full_busy_q <= '0;
       src_alloc_buffer_q <= 1'b0;
       search_buffer_q <= 1'b0;
-      window_buffer_q <= 1'b0;
+      refine_buffer_q <= 1'b0;
     end else begin
       if (search_done_i) begin
         hv_busy_q[search_buffer_q] <= 1'b0;
         search_buffer_q <= !search_buffer_q;
       end
-      if (window_done_i) begin
-        full_busy_q[window_buffer_q] <= 1'b0;
-        window_buffer_q <= !window_buffer_q;
+      if (refine_done_i) begin
+        full_busy_q[refine_buffer_q] <= 1'b0;
+        refine_buffer_q <= !refine_buffer_q;
       end
       if (src_alloc) begin
         hv_busy_q[src_alloc_buffer_q] <= 1'b1;
@@ -309,9 +311,9 @@ module tme_win
     logic [Cfg.FullSlots-1:0] slot_ready;
     logic [Cfg.FullSlots-1:0][5:0] slot_strip;
     logic [Cfg.FullSlots-1:0][5:0] slot_ctu_y;
-    logic [Cfg.FullSlots-1:0] ram_en;
-    logic [Cfg.FullSlots-1:0][RowBits-1:0] ram_row;
-    logic [Cfg.FullSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] ram_data;
+    logic [Cfg.FullSlots-1:0][FmeSlots-1:0] ram_en;
+    logic [Cfg.FullSlots-1:0][FmeSlots-1:0][BankRowBits-1:0] ram_row;
+    logic [Cfg.FullSlots-1:0][FmeSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] ram_data;
     logic landed;
     logic err;
     logic refine_ok;

@@ -1,9 +1,9 @@
 // Refinement reads of one lane's full-precision ring
 //
 // Each requester asks for 16 samples of one picture row. We clamp the position into the picture
-// and the stored rows, find the one or two ring slots that hold those columns, and grant the
-// requesters in fixed order as long as their slots are free this cycle, because every slot is a
-// one-port RAM. The samples leave a cycle after the grant.
+// and the stored rows, find the one or two ring slots that hold those columns and the bank of
+// the row, and grant the requesters in fixed order as long as that bank of their slots is free
+// this cycle, because every bank is a one-port RAM. The samples leave a cycle after the grant.
 module tme_win_read
   import tme_pkg::*;
 #(
@@ -12,6 +12,8 @@ module tme_win_read
     localparam int unsigned Slots = Cfg.FullSlots,
     localparam int unsigned Bits = Cfg.SampleBits,
     localparam int unsigned RowBits = $clog2(full_rows(Cfg)),
+    localparam int unsigned Banks = Cfg.FmeRate / 64,
+    localparam int unsigned BankRowBits = $clog2((full_rows(Cfg) + Banks - 1) / Banks),
     localparam int unsigned Samples = 16
 ) (
     input logic clk_i,
@@ -21,12 +23,12 @@ module tme_win_read
     input logic [12:0] height_i,
     input logic [ 5:0] ctu_y_i,
 
-    input  logic [Slots-1:0]                          slot_ready_i,
-    input  logic [Slots-1:0][          5:0]           slot_strip_i,
-    input  logic [Slots-1:0][          5:0]           slot_ctu_y_i,
-    output logic [Slots-1:0]                          ram_en_o,
-    output logic [Slots-1:0][  RowBits-1:0]           ram_row_o,
-    input  logic [Slots-1:0][StripCols-1:0][Bits-1:0] ram_data_i,
+    input  logic [Slots-1:0]                                       slot_ready_i,
+    input  logic [Slots-1:0][      5:0]                            slot_strip_i,
+    input  logic [Slots-1:0][      5:0]                            slot_ctu_y_i,
+    output logic [Slots-1:0][Banks-1:0]                            ram_en_o,
+    output logic [Slots-1:0][Banks-1:0][BankRowBits-1:0]           ram_row_o,
+    input  logic [Slots-1:0][Banks-1:0][  StripCols-1:0][Bits-1:0] ram_data_i,
 
     input  logic        [Requesters-1:0]                        en_i,
     input  logic signed [Requesters-1:0][       13:0]           x_i,
@@ -37,6 +39,7 @@ module tme_win_read
 
   localparam int unsigned Above = Cfg.RangeY + FmeMarginLeft;
   localparam int unsigned Rows = full_rows(Cfg);
+  localparam int unsigned BankBits = $clog2(Banks);
 
   function automatic logic [12:0] clamp(logic signed [14:0] v, logic signed [14:0] low,
                                         logic signed [14:0] high);
@@ -65,35 +68,50 @@ module tme_win_read
   logic [Requesters-1:0][Slots-1:0] first_slot;
   logic [Requesters-1:0][Slots-1:0] second_slot;
   logic [Requesters-1:0][RowBits-1:0] row;
+  logic [Requesters-1:0][Banks-1:0] bank;
   logic [Requesters-1:0][5:0] first_strip;
 
   always_comb begin
-    logic [Slots-1:0] claimed;
+    logic [Slots-1:0][Banks-1:0] claimed;
     claimed   = '0;
     ram_en_o  = '0;
     ram_row_o = '0;
     for (int req = 0; req < Requesters; req++) begin
-      logic [ 5:0] left;
-      logic [ 5:0] right;
+      logic [5:0] left;
+      logic [5:0] right;
       logic [12:0] picture_row;
+      logic [Slots-1:0] slots;
+      logic blocked;
       left = strip_of(15'($signed(x_i[req])));
       right = strip_of(15'($signed(x_i[req])) + 15'(Samples - 1));
       picture_row = clamp(15'($signed(y_i[req])), first, last);
       row[req] = RowBits'($signed({2'b00, picture_row}) - top);
       first_strip[req] = left;
+      for (int b = 0; b < Banks; b++) begin
+        bank[req][b] = (row[req] & RowBits'(Banks - 1)) == RowBits'(b);
+      end
       for (int slot = 0; slot < Slots; slot++) begin
         first_slot[req][slot] = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i &&
             slot_strip_i[slot] == left;
         second_slot[req][slot] = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i &&
             slot_strip_i[slot] == right;
       end
-      gnt_o[req] = en_i[req] && ((first_slot[req] | second_slot[req]) & claimed) == '0;
+      slots   = first_slot[req] | second_slot[req];
+      blocked = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slots[slot] && (claimed[slot] & bank[req]) != '0) blocked = 1'b1;
+      end
+      gnt_o[req] = en_i[req] && !blocked;
       if (gnt_o[req]) begin
-        claimed |= first_slot[req] | second_slot[req];
         for (int slot = 0; slot < Slots; slot++) begin
-          if (first_slot[req][slot] || second_slot[req][slot]) begin
-            ram_en_o[slot]  = 1'b1;
-            ram_row_o[slot] = row[req];
+          if (slots[slot]) begin
+            claimed[slot] |= bank[req];
+            for (int b = 0; b < Banks; b++) begin
+              if (bank[req][b]) begin
+                ram_en_o[slot][b]  = 1'b1;
+                ram_row_o[slot][b] = BankRowBits'(row[req] >> BankBits);
+              end
+            end
           end
         end
       end
@@ -105,6 +123,7 @@ module tme_win_read
   logic [Requesters-1:0][5:0] strip_q;
   logic [Requesters-1:0][Slots-1:0] first_q;
   logic [Requesters-1:0][Slots-1:0] second_q;
+  logic [Requesters-1:0][Banks-1:0] bank_q;
 
   always_ff @(posedge clk_i) begin
     for (int req = 0; req < Requesters; req++) begin
@@ -113,6 +132,7 @@ module tme_win_read
         strip_q[req] <= first_strip[req];
         first_q[req] <= first_slot[req];
         second_q[req] <= second_slot[req];
+        bank_q[req] <= bank[req];
       end
     end
   end
@@ -127,7 +147,10 @@ module tme_win_read
         from = (column[11:6] == strip_q[req]) ? first_q[req] : second_q[req];
         data_o[req][sample] = '0;
         for (int slot = 0; slot < Slots; slot++) begin
-          if (from[slot]) data_o[req][sample] = ram_data_i[slot][column[5:0]];
+          for (int b = 0; b < Banks; b++) begin
+            if (from[slot] && bank_q[req][b])
+              data_o[req][sample] = ram_data_i[slot][b][column[5:0]];
+          end
         end
       end
     end

@@ -1,8 +1,8 @@
 // Full-precision ring of one lane. Every strip fetched for the lane takes the
 // next slot in turn, and the lane's H ring slot in tme_hv is mirrored here so
-// that a strip is only fetched when both have room. A slot is a one-port RAM
-// of one strip row per word, written as rows land and read later by
-// refinement. Each slot keeps the landed and error bits that the fetch tokens
+// that a strip is only fetched when both have room. A slot is a set of
+// one-port RAM banks of one strip row per word, written as rows land and read
+// later by refinement. Each slot keeps the landed and error bits that the fetch tokens
 // and marks are settled from.
 module tme_win_ring
   import tme_pkg::*;
@@ -10,7 +10,9 @@ module tme_win_ring
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     localparam int unsigned SlotBits = $clog2(Cfg.FullSlots),
     localparam int unsigned HSlotBits = $clog2(Cfg.HSlots),
-    localparam int unsigned RowBits = $clog2(full_rows(Cfg))
+    localparam int unsigned RowBits = $clog2(full_rows(Cfg)),
+    localparam int unsigned Banks = Cfg.FmeRate / 64,
+    localparam int unsigned BankRowBits = $clog2((full_rows(Cfg) + Banks - 1) / Banks)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,14 +63,14 @@ module tme_win_ring
     output logic       refine_landed_o,
     output logic       refine_err_o,
 
-    // Landed slots for refinement, and a read port per slot, one strip row a cycle after the
-    // request
-    output logic [Cfg.FullSlots-1:0]                                    slot_ready_o,
-    output logic [Cfg.FullSlots-1:0][          5:0]                     slot_strip_o,
-    output logic [Cfg.FullSlots-1:0][          5:0]                     slot_ctu_y_o,
-    input  logic [Cfg.FullSlots-1:0]                                    rd_en_i,
-    input  logic [Cfg.FullSlots-1:0][  RowBits-1:0]                     rd_row_i,
-    output logic [Cfg.FullSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
+    // Landed slots for refinement, and a read port per bank of every slot, one strip row a
+    // cycle after the request
+    output logic [Cfg.FullSlots-1:0]                                                 slot_ready_o,
+    output logic [Cfg.FullSlots-1:0][      5:0]                                      slot_strip_o,
+    output logic [Cfg.FullSlots-1:0][      5:0]                                      slot_ctu_y_o,
+    input  logic [Cfg.FullSlots-1:0][Banks-1:0]                                      rd_en_i,
+    input  logic [Cfg.FullSlots-1:0][Banks-1:0][BankRowBits-1:0]                     rd_row_i,
+    output logic [Cfg.FullSlots-1:0][Banks-1:0][  StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
 );
 
   localparam int unsigned Slots = Cfg.FullSlots;
@@ -271,28 +273,40 @@ module tme_win_ring
     end
   end
 
+  // Rows are interleaved over the banks of a slot (row r in bank r mod Banks), so that the
+  // refinement loaders of a lane, which read different banks in every cycle, never meet.
+  localparam int unsigned BankBits = $clog2(Banks);
+
+  logic [RowBits-1:0] write_bank;
+  logic [BankRowBits-1:0] write_addr;
+
+  assign write_bank = write_row_q & RowBits'(Banks - 1);
+  assign write_addr = BankRowBits'(write_row_q >> BankBits);
+
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    logic write;
-    logic read;
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      logic write;
+      logic read;
 
-    assign write = write_q && write_slot_q == SlotBits'(slot);
-    assign read  = rd_en_i[slot];
+      assign write = write_q && write_slot_q == SlotBits'(slot) && write_bank == RowBits'(bank);
+      assign read  = rd_en_i[slot][bank];
 
-    tme_ram_sp #(
-        .Depth(full_rows(Cfg)),
-        .Width(StripCols * Cfg.SampleBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (write || read),
-        .we_i   (write),
-        .addr_i (write ? write_row_q : rd_row_i[slot]),
-        .wdata_i(padded),
-        .rdata_o(rd_data_o[slot])
-    );
+      tme_ram_sp #(
+          .Depth((full_rows(Cfg) + Banks - 1) / Banks),
+          .Width(StripCols * Cfg.SampleBits)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .en_i   (write || read),
+          .we_i   (write),
+          .addr_i (write ? write_addr : rd_row_i[slot][bank]),
+          .wdata_i(padded),
+          .rdata_o(rd_data_o[slot][bank])
+      );
 
-    a_no_meeting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
-    else $error("tme_win_ring: writer and reader meet on slot %0d", slot);
+      a_no_meeting :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
+      else $error("tme_win_ring: writer and reader meet on slot %0d bank %0d", slot, bank);
+    end
   end
 
   // Checks
@@ -305,8 +319,10 @@ module tme_win_ring
                    beat_valid_i |-> valid_q[beat_slot_i] && !landed_q[beat_slot_i])
   else $error("tme_win_ring: beat for slot %0d that is not waiting for data", beat_slot_i);
 
-  a_read_landed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_en_i & ~landed_q[Slots-1:0]) == '0)
-  else $error("tme_win_ring: read of a slot before it landed");
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_read_check
+    a_read_landed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i[slot] != '0 |-> landed_q[slot])
+    else $error("tme_win_ring: read of slot %0d before it landed", slot);
+  end
 
 endmodule

@@ -2,10 +2,13 @@
 // temporal entries of each CTU. Source rows are padded at the right picture
 // edge as they land, and the rows below the picture are filled with the last
 // one afterwards. A buffer is ready once its source, QP and field are in.
+// Rows are interleaved over eight one-port banks per buffer, and the refinement
+// readers are granted in fixed order as long as the bank of their row is free.
 module tme_win_src
   import tme_pkg::*;
 #(
-    parameter tme_cfg_t Cfg = TmeCfgSmall
+    parameter tme_cfg_t Cfg = TmeCfgSmall,
+    parameter int unsigned Readers = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,14 +39,17 @@ module tme_win_src
     output logic      [1:0][         5:0] ctu_x_o,
     output logic      [1:0][         5:0] ctu_y_o,
 
-    // Read port, one row a cycle after the request
-    input  logic                                   rd_en_i,
-    input  logic                                   rd_buffer_i,
-    input  logic [        5:0]                     rd_row_i,
-    output logic [CtuSize-1:0][Cfg.SampleBits-1:0] rd_data_o
+    // Read ports, one row a cycle after the grant
+    input  logic [Readers-1:0]                                  rd_en_i,
+    input  logic                                                rd_buffer_i,
+    input  logic [Readers-1:0][        5:0]                     rd_row_i,
+    output logic [Readers-1:0]                                  rd_gnt_o,
+    output logic [Readers-1:0][CtuSize-1:0][Cfg.SampleBits-1:0] rd_data_o
 );
 
   localparam int unsigned Buffers = 2;
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankRows = CtuSize / Banks;
   localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
   localparam int unsigned Narrow = BusBytes;
   localparam int unsigned Wide = BusBytes / 2;
@@ -245,31 +251,55 @@ module tme_win_src
     end
   end
 
-  row_t [Buffers-1:0] buffer_data;
-  logic rd_buffer_q;
+  // Read grants
+  logic [Banks-1:0] read_bank;
+  logic [Banks-1:0][2:0] read_addr;
+
+  always_comb begin
+    read_bank = '0;
+    read_addr = '0;
+    for (int reader = 0; reader < Readers; reader++) begin
+      rd_gnt_o[reader] = rd_en_i[reader] && !read_bank[rd_row_i[reader][2:0]];
+      if (rd_gnt_o[reader]) begin
+        read_bank[rd_row_i[reader][2:0]] = 1'b1;
+        read_addr[rd_row_i[reader][2:0]] = rd_row_i[reader][5:3];
+      end
+    end
+  end
+
+  // Banks
+  row_t [Buffers-1:0][Banks-1:0] bank_data;
 
   for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
     logic write;
-    logic read;
+    logic [5:0] write_row;
 
     assign write = (row_write_q && row_buffer_q == 1'(buffer)) || fill_q[buffer];
-    assign read  = rd_en_i && rd_buffer_i == 1'(buffer);
+    assign write_row = fill_q[buffer] ? fill_row_q[buffer] : row_number_q;
 
-    tme_ram_sp #(
-        .Depth(CtuSize),
-        .Width(CtuSize * Cfg.SampleBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (write || read),
-        .we_i   (write),
-        .addr_i (fill_q[buffer] ? fill_row_q[buffer] : write ? row_number_q : rd_row_i),
-        .wdata_i(fill_q[buffer] ? fill_data_q[buffer] : padded),
-        .rdata_o(buffer_data[buffer])
-    );
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      logic bank_write;
+      logic bank_read;
 
-    a_no_meeting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(write && read))
-    else $error("tme_win_src: writer and reader meet on buffer %0d", buffer);
+      assign bank_write = write && write_row[2:0] == 3'(bank);
+      assign bank_read  = read_bank[bank] && rd_buffer_i == 1'(buffer);
+
+      tme_ram_sp #(
+          .Depth(BankRows),
+          .Width(CtuSize * Cfg.SampleBits)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .en_i   (bank_write || bank_read),
+          .we_i   (bank_write),
+          .addr_i (bank_write ? write_row[5:3] : read_addr[bank]),
+          .wdata_i(fill_q[buffer] ? fill_data_q[buffer] : padded),
+          .rdata_o(bank_data[buffer][bank])
+      );
+
+      a_no_meeting :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(bank_write && bank_read))
+      else $error("tme_win_src: writer and reader meet on buffer %0d bank %0d", buffer, bank);
+    end
 
     a_one_writer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -277,15 +307,25 @@ module tme_win_src
     else $error("tme_win_src: row write during the bottom fill of buffer %0d", buffer);
   end
 
+  logic rd_buffer_q;
+  logic [Readers-1:0][2:0] rd_bank_q;
+
   always_ff @(posedge clk_i) begin
-    if (rd_en_i) rd_buffer_q <= rd_buffer_i;
+    if (rd_en_i != '0) rd_buffer_q <= rd_buffer_i;
+    for (int reader = 0; reader < Readers; reader++) begin
+      if (rd_gnt_o[reader]) rd_bank_q[reader] <= rd_row_i[reader][2:0];
+    end
   end
 
-  assign rd_data_o = buffer_data[rd_buffer_q];
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      rd_data_o[reader] = bank_data[rd_buffer_q][rd_bank_q[reader]];
+    end
+  end
 
   // Checks
   a_read_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> src_in_q[rd_buffer_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i != '0 |-> src_in_q[rd_buffer_i])
   else $error("tme_win_src: read of buffer %0d before its source is in", rd_buffer_i);
 
 endmodule

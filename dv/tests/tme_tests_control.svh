@@ -566,6 +566,7 @@ task test_abort();
   tme_job second;
   logic [31:0] status;
   logic [31:0] info;
+  int unsigned bursts;
   setup_tables();
 
   // Idle: nothing to stop, abort-done at once
@@ -581,6 +582,12 @@ task test_abort();
   push_job(first);
   push_job(second);
   while (first.records.size() < 2) @(bench.tick);
+  // Abort just after a read is issued, so the drain outlasts the next APB accesses
+  bursts = dram.outstanding;
+  while (dram.outstanding <= bursts) begin
+    bursts = dram.outstanding;
+    @(bench.tick);
+  end
   abort_write(first.tag);
   apb_read(RegStatus, status);
   if (!status[1]) tb_fail($sformatf("STATUS 0x%08h: no abort drain after the ABORT write", status));

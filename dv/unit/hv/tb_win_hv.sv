@@ -93,6 +93,7 @@ module tb_win_hv #(
       .hv_beat_valid_o (hv_valid),
       .hv_beat_o       (hv_beat),
       .search_done_i   (search_done),
+      .refine_done_i   (window_done),
       .window_done_i   (window_done),
       .fme_ref_en_i    ('0),
       .fme_ref_x_i     ('0),
