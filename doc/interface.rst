@@ -758,20 +758,26 @@ integer best and its 8 neighbours at +-2 quarter samples) and then at the 8
 quarter-sample neighbours of the half-sample winner, interpolated with the HEVC
 8-tap luma filter and its 14-bit intermediate precision from the full-precision
 reference. Positions outside [-4 range_x, 4 range_x - 4] x
-[-4 range_y, 4 range_y - 4] are not eligible. The distortion is the 8x8
-Hadamard SATD (4x4 for PUs with a side of 4 or 12), normalized per block as
-in HM, summed over the PU and then shifted right by bit depth minus 8. The
-full-precision SAD takes the same shift on the PU total. The cost is the SATD plus the lambda term
-against the unit's MVP, and the same tracker order picks the winner. The
-reported SAD is the full-precision SAD at the winning MV in 8-bit units. PUs
-not refined keep their integer result with SATD marked not computed. A
+[-4 range_y, 4 range_y - 4] are not eligible. Each position gets the
+full-precision SAD and the 8x8 Hadamard SATD (4x4 for PUs with a side of 4 or
+12), normalized per block as in HM. Both are summed over the PU and then
+shifted right by bit depth minus 8, so they are in 8-bit units. The cost is the
+SAD plus the lambda term against the unit's MVP, the same tracker order picks
+the winner, and the entry reports the winner's SAD, SATD and cost.
+
+The SAD decides, not the SATD, because a Hadamard transform spreads a single
+impulse pixel over all 64 coefficients of its block, and with the impulse noise
+of low-light sensors an SATD decision lands a quarter sample off far more
+often.
+
+PUs not refined keep their integer result with SATD marked not computed. A
 refined entry has its refined and SATD-valid flags set, and the final MVs of
 refined 16x16 PUs are the ones written to the line buffer and the motion
 field.
 
 Bi-prediction (large build) averages the final L0 and L1 predictions of each
 2Nx2N PU with the HEVC default weighted prediction, and reports SAD, SATD and
-the cost with both MVD lengths added. It is not built in this revision, and
+the cost (SAD plus the lambda term of both MVD lengths added). It is not built in this revision, and
 its entries carry no result.
 
 Record

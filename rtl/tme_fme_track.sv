@@ -194,7 +194,7 @@ module tme_fme_track
         for (int gp = 0; gp < GroupPus; gp++) begin
           logic [LambdaBits+6:0] term;
           term = (LambdaBits + 7)'(lambda_i) * (LambdaBits + 7)'(rate_bits_q[gp]) + 23'd8;
-          cost_q[gp] <= CostBits'(rate_satd_q[gp]) + CostBits'(term >> 4);
+          cost_q[gp] <= CostBits'(rate_sad_q[gp]) + CostBits'(term >> 4);
         end
       end
     end

@@ -198,7 +198,7 @@ static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_
         int mvd_x = qx - mvp[0];
         int mvd_y = qy - mvp[1];
         int mvd_sum = (mvd_x < 0 ? -mvd_x : mvd_x) + (mvd_y < 0 ? -mvd_y : mvd_y);
-        uint32_t cost = satd + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
+        uint32_t cost = sad + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
         if (tme_track_better(cost, mvd_sum, qx, qy, &best.track)) {
           tme_track_offer(&best.track, satd, cost, mvd_sum, qx, qy);
           best.sad = sad;
@@ -284,7 +284,7 @@ void tme_bi_entries(const tme_build_t *build, const tme_job_t *job, const tme_pl
     bi[k].valid = 1;
     bi[k].sad = sad;
     bi[k].satd = satd;
-    bi[k].cost = satd + tme_lambda_term(lambda, bits);
+    bi[k].cost = sad + tme_lambda_term(lambda, bits);
     bi[k].satd_valid = 1;
   }
 }

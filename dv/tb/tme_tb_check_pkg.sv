@@ -331,7 +331,7 @@ package tme_tb_check_pkg;
             ) + eg_length(
                 e.mv_y - mvp_y[lane][pu.unit]
             );
-            int unsigned distortion = e.satd_valid ? e.satd : e.sad;
+            int unsigned distortion = e.sad;
             longint unsigned cost = distortion + ((longint'(h.lambda) * bits + 8) >> 4);
             check(e.cost == cost, at, $sformatf(
                   "cost %0d, distortion %0d + lambda %0d x %0d bits gives %0d",

@@ -908,7 +908,7 @@ static void bf_refine(const bf_pictures_t *p, const uint16_t *ref, const job_cfg
       bf_cost_of(p, depth, rect, pred, &sad, &satd);
       int dx = qx - mvp[0];
       int dy = qy - mvp[1];
-      uint32_t cost = satd + (uint32_t)((lambda * (bf_bits(dx) + bf_bits(dy)) + 8) / 16);
+      uint32_t cost = sad + (uint32_t)((lambda * (bf_bits(dx) + bf_bits(dy)) + 8) / 16);
       uint64_t key = ((uint64_t)cost << 35) | ((uint64_t)(abs(dx) + abs(dy)) << 22) |
                      ((uint64_t)(qy + 1024) << 11) | (uint64_t)(qx + 1024);
       if (!have || key < best_key) {
@@ -940,7 +940,7 @@ static void bf_bi(const bf_pictures_t *p, const job_cfg_t *c, int lambda, const 
   bf_cost_of(p, depth, rect, pred, &r->sad, &r->satd);
   int bits = bf_bits(l0->mv_x - mvp0[0]) + bf_bits(l0->mv_y - mvp0[1]) + bf_bits(l1->mv_x - mvp1[0]) +
              bf_bits(l1->mv_y - mvp1[1]);
-  r->cost = r->satd + (uint32_t)((lambda * bits + 8) / 16);
+  r->cost = r->sad + (uint32_t)((lambda * bits + 8) / 16);
   r->mv_x = 0;
   r->mv_y = 0;
   r->refined = 0;
