@@ -246,3 +246,67 @@ task test_slow_memory_edge();
     run_job(job);
   end
 endtask
+
+// Second reference made from the first by a global shift, so both lanes find motion
+function void add_second_reference(tme_job job, int unsigned max_shift = 6);
+  int dx[];
+  int dy[];
+  int shift_x = rng.range(-int'(max_shift), int'(max_shift));
+  int shift_y = rng.range(-int'(max_shift), int'(max_shift));
+  job.num_refs = 2;
+  job.ref_base[1] =
+      layout.alloc($sformatf("reference L1 %0d", job.tag), job.height * job.ref_stride[1]);
+  dx = new[job.block_cols() * job.block_rows()];
+  dy = new[job.block_cols() * job.block_rows()];
+  foreach (dx[i]) begin
+    dx[i] = shift_x;
+    dy[i] = shift_y;
+  end
+  content.fill_moved(job.ref_base[1], job.ref_stride[1], job.ref_base[0], job.ref_stride[0],
+                     job.bps(), job.width, job.height, dx, dy, 1);
+  job.tscale[1] = rng.range(-512, 512);
+endfunction
+
+// Both lanes at 8 and 10 bits, with and without AMP and refinement
+task test_two_refs();
+  setup_tables();
+  for (int n = 0; n < 4; n++) begin
+    tme_job job = new_job(192, 128, 0, n[0]);
+    job.amp = n[1];
+    job.refine = n[1] ^ n[0];
+    fill_moving(job, 10);
+    add_second_reference(job);
+    run_job(job);
+  end
+endtask
+
+// Random jobs over every job field the build has
+task test_random_wide();
+  tme_job held[$];
+  write_lambda_table(1);
+  for (int unsigned p = 0; p < NumPrograms; p++) write_program(p, random_program(6));
+  for (int n = 0; n < 8; n++) begin
+    tme_job job = new_job(8 * (1 + rng.below(24)), 8 * (1 + rng.below(16)), 0,
+                          TbCfg.SampleBits == 10 && rng.chance(50));
+    job.range_x = 1 + rng.below(TbCfg.RangeX);
+    job.range_y = 1 + rng.below(TbCfg.RangeY);
+    job.budget = rng.chance(30) ? 1 + rng.below(400) : 400 + rng.below(8000);
+    job.program_index = rng.below(NumPrograms);
+    job.tscale[0] = rng.range(-512, 512);
+    job.refine = rng.chance(50);
+    job.amp = TbCfg.Lanes == 2 && rng.chance(50);
+    fill_moving(job, 1 + rng.below(24), rng.below(8));
+    if (TbCfg.Lanes == 2 && rng.chance(60)) add_second_reference(job, 1 + rng.below(12));
+    content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 0, 63);
+    if (rng.chance(50)) dram_busy();
+    else dram_plain(4 + rng.below(60));
+    sink.ready_pct = rng.chance(50) ? 100 : 30 + rng.below(70);
+    push_job(job);
+    held.push_back(job);
+    if (held.size() == 2) begin
+      finish_job(held[1]);
+      held.delete();
+    end
+  end
+  if (held.size() > 0) finish_job(held[0]);
+endtask

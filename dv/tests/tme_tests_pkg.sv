@@ -15,6 +15,8 @@ package tme_tests_pkg;
       env_start(name);
       case (name)
         "top_abort": test_abort();
+        "top_two_refs": test_two_refs();
+        "top_random_wide": test_random_wide();
         "top_abort_then_reset": test_abort_then_reset();
         "top_apb_first_cycle": test_apb_first_cycle();
         "top_axi_4k_rows": test_axi_4k_rows();
