@@ -474,6 +474,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="tealby-me")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--unit", action="append", help="draw only from these units")
     args = parser.parse_args()
 
     existing = table_rows()
@@ -482,6 +483,8 @@ def main():
 
     pools = {}
     for candidate in candidates():
+        if args.unit and candidate["unit"] not in args.unit:
+            continue
         if (candidate["file"], candidate["old"]) not in taken:
             pools.setdefault((candidate["unit"], candidate["class"]), []).append(candidate)
     units = random_order(sorted({unit for unit, _ in pools}), f"{args.seed}/units")
