@@ -103,17 +103,19 @@ yet, and a test marked failing is in the known-issues list of the README.
      - The read engine allows 64 row bursts in flight, which restores the
        requirements' 8 KB (and 4 KB in the small build). See also case B2.
      - ``rd_limit_small`` and ``rd_limit_large`` check the 64 bursts in
-       flight. The throughput run at rising read latency is planned with
-       refinement, because the figure only means something with it.
+       flight, and ``top_measure_latency_large`` runs two 10-bit references
+       with refinement at 64 and 200 cycles of read latency against the
+       3,137-cycle period (2,879 and 2,884 cycles per CTU). Passing.
    * - 10
      - A quarter has one start point per step but four independently moving
        16x16 PUs, so a rate-2 first step caps accuracy near 82%.
      - medium
      - The accuracy program's first step is rate 1 over +/-48, and the budget
        field is 20 bits wide.
-     - ``top_measure_accuracy`` in both builds, printing every miss. It fails
-       and is a known issue until refinement is built, because the true MVs
-       are quarter-sample.
+     - ``top_refine_accuracy`` and ``top_refine_accuracy_large`` print every
+       miss and pass (96.9% and 98.4%). The same program without refinement
+       (``top_measure_accuracy``) cannot reach quarter-sample MVs and is a
+       listed failure.
    * - B1
      - In the large build a strip error seen only by refinement's extra
        columns would mark CTU m either before or after CTU m+1 picked its left
@@ -134,8 +136,8 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - 64 row bursts in flight in both builds, with landing space reserved for
        all of them, which keeps the requirements' bytes in flight.
-     - ``rd_limit_small`` and ``rd_limit_large``. The large build throughput
-       run at rising latency is planned with refinement.
+     - ``rd_limit_small``, ``rd_limit_large`` and
+       ``top_measure_latency_large`` (see finding 9). Passing.
    * - B3
      - After a reset of the block alone in mid-traffic, read data still held
        by the interconnect was taken as the next job's samples, and a cut-off

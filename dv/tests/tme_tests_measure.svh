@@ -200,3 +200,32 @@ task test_measure_accuracy();
            share);
   if (share < 95.0) tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%", share));
 endtask
+
+// Two 10-bit references with refinement at rising read latency, against the CTU period of
+// 4K60. Two CTU rows of a 3840-wide picture at each latency.
+task test_measure_latency();
+  int unsigned latencies[2] = '{64, 200};
+  int unsigned period = TbCfg.Lanes == 2 ? 3137 : 12549;
+  write_lambda_table();
+  write_program(0, program_two_step());
+  foreach (latencies[i]) begin
+    tme_job job;
+    real per_ctu;
+    dram_plain(latencies[i]);
+    job = new_job(3840, 128, 0, TbCfg.SampleBits == 10);
+    job.budget = (1 << BudgetBits) - 1;
+    job.refine = 1;
+    fill_moving(job, 16, 2);
+    if (TbCfg.Lanes == 2) add_second_reference(job);
+    watchdog_limit = 40_000_000;
+    run_job(job);
+    if (job.records.size() != job.ctus()) return;
+    per_ctu = real'(job.records[job.ctus()-1].last_cycle - job.push_cycle) / job.ctus();
+    $display("latency %0d: %0d references, %0.1f cycles per CTU, period %0d", latencies[i],
+             job.num_refs, per_ctu, period);
+    if (per_ctu > period) begin
+      tb_fail($sformatf("%0.1f cycles per CTU at read latency %0d misses the period of %0d",
+                        per_ctu, latencies[i], period));
+    end
+  end
+endtask

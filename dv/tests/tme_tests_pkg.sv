@@ -29,6 +29,7 @@ package tme_tests_pkg;
         "top_measure_accuracy": test_measure_accuracy();
         "top_measure_reference_reads": test_measure_reference_reads();
         "top_measure_throughput": test_measure_throughput();
+        "top_measure_latency": test_measure_latency();
         "top_narrow_backpressure": test_narrow_backpressure();
         "top_noise_content": test_noise_content();
         "top_queue_full": test_queue_full();
