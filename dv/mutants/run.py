@@ -143,7 +143,11 @@ def main():
             prepare(folder)
             return verdict(folder, row, args)
 
-        results = list(pool.map(one, rows))
+        # Proofs take longest, so they start first
+        proofs = [row for row in rows if row["result"].startswith("equivalent")]
+        others = [row for row in rows if not row["result"].startswith("equivalent")]
+        futures = {row["id"]: pool.submit(one, row) for row in proofs + others}
+        results = [futures[row["id"]].result() for row in rows]
 
     failures = 0
     report = []

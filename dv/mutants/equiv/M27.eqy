@@ -7,6 +7,10 @@ prep -top tme_hv_intake
 read_slang --ignore-assertions rtl/tme_pkg.sv rtl/tme_hv_intake.sv --top tme_hv_intake
 prep -top tme_hv_intake
 
+# One partition for the whole module, because several thousand small ones took most of the CI run
+[partition *]
+merge *
+
 [strategy sat]
 use sat
 depth 5
