@@ -65,8 +65,8 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Two PU groups interleaved, and a cycle-exact schedule in the
        specification.
-     - ``top_refine_throughput_large`` measures 2,864 cycles per CTU, and
-       refinement of each CTU takes the 2,811 cycles that the unit test
+     - ``top_refine_throughput_large`` measures 2,879 cycles per CTU, and
+       refinement of each CTU takes the 2,827 cycles that the unit test
        (``fme_large``) measures with free reads. Passing.
    * - 6
      - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
@@ -74,7 +74,7 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Four independent 8x8 block slots per cycle (sixteen 4x4), each with its
        own PU and phase.
-     - ``fme_large`` and ``fme_small`` measure 2,811 and 9,357 cycles per CTU
+     - ``fme_large`` and ``fme_small`` measure 2,827 and 9,375 cycles per CTU
        with every read granted, the same for every CTU. Passing.
    * - 7
      - A temporal start at x = -140 with offsets 0 and 1 clamps both to -128,

@@ -433,7 +433,7 @@ takes T = ceil(R / S) cycles per position, 9T for the half step and 8T for the
 quarter step.
 
 The winner of a half step is known only after the filter, transform, sum and
-compare pipeline, which is 12 cycles deep. We therefore interleave the groups
+compare pipeline, which is 14 cycles deep. We therefore interleave the groups
 so that each group's quarter step follows the half step of the next group:
 
 ``H(0) H(1) Q(0) H(2) Q(1) H(3) Q(2) ... H(21) Q(20) Q(21)``
@@ -469,8 +469,8 @@ to the offer to tme_out:
      - Large
      - Small
    * - Refinement on
-     - 2,811
-     - 9,357
+     - 2,827
+     - 9,375
    * - Refinement off (copy only)
      - 341
      - 173
@@ -498,10 +498,10 @@ latency) measures the whole pipeline:
      - Cycles per CTU
      - Target
    * - Large, 10 bits
-     - 2,864
+     - 2,879
      - 3,100
    * - Small, 8 bits
-     - 9,415
+     - 9,433
      - 12,500
 
 In the large build the period is longer than refinement alone, because the

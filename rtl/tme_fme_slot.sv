@@ -33,7 +33,8 @@ module tme_fme_slot
     output tag_t        tag_o
 );
 
-  localparam int unsigned Latency = 7;
+  localparam int unsigned Latency = 9;
+  localparam int unsigned FilterLatency = 5;
 
   typedef logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_t;
   typedef logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] block_t;
@@ -95,14 +96,14 @@ module tme_fme_slot
   end
 
   // Source and mask follow the filter
-  block_t [2:0] source_q;
-  logic [2:0][3:0] mask_d_q;
-  logic [2:0] quad_d_q;
+  block_t [FilterLatency-1:0] source_q;
+  logic [FilterLatency-1:0][3:0] mask_d_q;
+  logic [FilterLatency-1:0] quad_d_q;
 
   always_ff @(posedge clk_i) begin
-    source_q <= {source_q[1:0], source};
-    mask_d_q <= {mask_d_q[1:0], mask_q};
-    quad_d_q <= {quad_d_q[1:0], quad_q};
+    source_q <= {source_q[FilterLatency-2:0], source};
+    mask_d_q <= {mask_d_q[FilterLatency-2:0], mask_q};
+    quad_d_q <= {quad_d_q[FilterLatency-2:0], quad_q};
   end
 
   logic   interp_valid;
@@ -128,10 +129,10 @@ module tme_fme_slot
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(interp_valid),
-      .src_i  (source_q[2]),
+      .src_i  (source_q[FilterLatency-1]),
       .pred_i (pred),
-      .mask_i (mask_d_q[2]),
-      .quad_i (quad_d_q[2]),
+      .mask_i (mask_d_q[FilterLatency-1]),
+      .quad_i (quad_d_q[FilterLatency-1]),
       .valid_o(valid_o),
       .satd_o (satd_o),
       .sad_o  (sad_o)
