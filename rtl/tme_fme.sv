@@ -853,14 +853,36 @@ module tme_fme
       .rd_data_o(copied_word)
   );
 
+  // We register the refined write, because the index decode and word select would otherwise
+  // share a cycle with the fan-out to every macro of the RAM. The CTU is offered at least two
+  // cycles after the last write, so the word has landed before tme_out reads it.
+  logic refined_wr_en_q;
+  logic [ResultAddrBits-1:0] refined_wr_addr_q;
+  pu_result_t refined_wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refined_wr_en_q <= 1'b0;
+    end else begin
+      refined_wr_en_q <= refined_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (refined_wr_en) begin
+      refined_wr_addr_q <= ResultAddrBits'(32'(refined_index) + (write_bank_q ? PusLane : 0));
+      refined_wr_data_q <= write_best_q[write_gp_q[3:0]];
+    end
+  end
+
   tme_ram_1r1w #(
       .Depth(ResultDepth),
       .Width($bits(pu_result_t))
   ) u_refined (
       .clk_i    (clk_i),
-      .wr_en_i  (refined_wr_en),
-      .wr_addr_i(ResultAddrBits'(32'(refined_index) + (write_bank_q ? PusLane : 0))),
-      .wr_data_i(write_best_q[write_gp_q[3:0]]),
+      .wr_en_i  (refined_wr_en_q),
+      .wr_addr_i(refined_wr_addr_q),
+      .wr_data_i(refined_wr_data_q),
       .rd_en_i  (full_banks_q != '0),
       .rd_addr_i(result_rd_addr),
       .rd_data_o(refined_word)
