@@ -475,6 +475,8 @@ def main():
     parser.add_argument("--seed", default="tealby-me")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--unit", action="append", help="draw only from these units")
+    parser.add_argument("--class", dest="kind", choices=("control", "datapath"),
+                        help="draw every row of this class")
     args = parser.parse_args()
 
     existing = table_rows()
@@ -494,7 +496,10 @@ def main():
     # Round robin over the units, the datapath half starting where the control half ended
     drawn = []
     start = 0
-    for kind, count in (("control", args.count - args.count // 2), ("datapath", args.count // 2)):
+    shares = [("control", args.count - args.count // 2), ("datapath", args.count // 2)]
+    if args.kind:
+        shares = [(args.kind, args.count)]
+    for kind, count in shares:
         position = start
         while count and any(pools.get((unit, kind)) for unit in units):
             pool = pools.get((units[position % len(units)], kind))
