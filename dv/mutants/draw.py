@@ -481,7 +481,10 @@ def main():
 
     existing = table_rows()
     taken = {(row[2], row[5]) for row in existing}
-    next_id = 1 + max((int(row[0][1:]) for row in existing), default=0)
+    # Ids of rows that left are named in the text and never used again
+    used = [int(number) for number in re.findall(r"\bM(\d+)\b", TABLE.read_text())] \
+        if TABLE.exists() else []
+    next_id = 1 + max(used, default=0)
 
     pools = {}
     for candidate in candidates():
