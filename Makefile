@@ -59,6 +59,11 @@ coverage:
 	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
 
+# Every proof of formal/, each of which must pass
+.PHONY: formal
+formal:
+	formal/run.sh $(OUT)/formal
+
 # Every mutant of dv/mutants/table.rst, or with MUTANTS=ci only the units of ci_units.txt
 .PHONY: mutants
 mutants:

@@ -1,0 +1,37 @@
+// tme_fifo with a narrow payload behind plain ports
+module tme_fv_fifo_dut #(
+    parameter  int unsigned Depth     = 3,
+    parameter  int unsigned Width     = 2,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 clear_i,
+    input  logic                 in_valid_i,
+    output logic                 in_ready_o,
+    input  logic [    Width-1:0] in_data_i,
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output logic [    Width-1:0] out_data_o,
+    output logic [CountBits-1:0] count_o
+);
+
+  typedef logic [Width-1:0] data_t;
+
+  tme_fifo #(
+      .T    (data_t),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data_o),
+      .count_o    (count_o)
+  );
+
+endmodule
