@@ -256,7 +256,7 @@ module tme_top
     end
   end
 
-  assign fetch_q_ready = fetch_q_valid &&
+  assign fetch_q_ready = fetch_q_valid && (|lane_enabled) &&
       (&(lane_taken_q | (lane_fetch_valid & lane_fetch_ready) | ~lane_enabled));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -433,11 +433,12 @@ module tme_top
   end
 
   // Join of the lanes
+  // A CTU leaves the search only once every enabled lane is done with it
+  assign searched_valid = (|lane_enabled) && (&(done_valid | ~lane_enabled));
+
   always_comb begin
-    searched_valid = 1'b1;
     searched.token = done_token[0];
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane_enabled[lane] && !done_valid[lane]) searched_valid = 1'b0;
       searched.info[lane] = mvp_info[lane];
       searched.info[lane].budget_stop = done_info[lane].budget_stop;
       searched.info[lane].cycles = done_info[lane].cycles;
@@ -471,7 +472,7 @@ module tme_top
     end
   end
 
-  assign out_ready = out_valid &&
+  assign out_ready = out_valid && (|lane_enabled) &&
       (&(fme_taken_q | (fme_tok_valid & fme_tok_ready) | ~lane_enabled));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,11 +485,11 @@ module tme_top
     end
   end
 
+  assign refined_valid = (|lane_enabled) && (&(fme_out_valid | ~lane_enabled));
+
   always_comb begin
-    refined_valid = 1'b1;
     refined.token = fme_out_tok[0];
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane_enabled[lane] && !fme_out_valid[lane]) refined_valid = 1'b0;
       refined.info[lane]  = lane_enabled[lane] ? fme_out_info[lane] : '0;
       fme_out_ready[lane] = refined_valid && refined_ready && lane_enabled[lane];
     end
