@@ -18,7 +18,7 @@ RAM_CHECKS := tme_ram_sp:Depth=2048:Width=100 tme_ram_sp:Depth=300:Width=40 \
 # Verilator waivers are lint_off lines; slang waivers are '// slang: -Wno-NAME reason' lines
 WAIVERS := rtl/lint_waivers.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang: *\(-W[^ ]*\).*|\1|p' $(WAIVERS))
-OPEN_TOOLS := verilator verilator_coverage slang gcc timeout xargs python3 eqy yosys
+OPEN_TOOLS := verilator verilator_coverage slang gcc timeout xargs python3 eqy yosys sby
 
 # Splits TOP:NAME=VALUE:.. into $top and parameter flags for each tool
 define split_item
