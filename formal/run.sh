@@ -44,14 +44,15 @@ wait
 passed=0 failed=0
 for file in "${files[@]}"; do
   for dir in $(folders "$file"); do
-    read -r status _ seconds < "$dir/status" 2> /dev/null || status=none seconds=-
+    read -r status _ < "$dir/status" 2> /dev/null || status=none
+    seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$dir/logfile.txt" 2> /dev/null)
     if [[ $status == PASS ]]; then
-      printf 'PASS  %-28s %5s s  %s\n' "$(basename "$dir")" "$seconds" \
+      printf 'PASS  %-28s %5s s  %s\n' "$(basename "$dir")" "${seconds:--}" \
         "$(sed -n -e 's/^mode *//p' -e 's/^depth */depth /p' "$dir/config.sby" | paste -sd ' ')"
       passed=$((passed + 1))
     else
       grep -q 'returned FAIL' "$dir/logfile.txt" 2> /dev/null && status=FAIL
-      printf 'FAIL  %-28s %5s s  %s, %s\n' "$(basename "$dir")" "$seconds" "$status" \
+      printf 'FAIL  %-28s %5s s  %s, %s\n' "$(basename "$dir")" "${seconds:--}" "$status" \
         "$dir/logfile.txt"
       failed=$((failed + 1))
     fi

@@ -6,8 +6,8 @@ order
 
 [options]
 mode bmc
-control: depth 12
-order: depth 10
+control: depth 14
+order: depth 12
 
 [engines]
 abc bmc3
