@@ -4,8 +4,7 @@
 // One CTU, picked as it is pushed, is followed with the number of CTUs ahead of it for each lane.
 // Its token is enough to tell it apart, because the FIFO that carries the rest has a proof of its
 // own. The joined CTU is pushed exactly when every enabled lane has finished it, and it releases
-// all of them together. The joined token is
-// pushed exactly when every enabled lane has finished, and it releases all of them together.
+// all of them together.
 module tme_fv_fork_check
   import tme_pkg::*;
 #(
