@@ -167,7 +167,7 @@ error.
      - INT_STATUS
      - RW1C
      - 0
-     - [0] job done, [1] job rejected, [2] CTU marked, [3] write error, [4] queue overflow, [5] abort done
+     - [0] job done, [1] job rejected, [2] CTU marked, [3] write error, [4] queue overflow, [5] abort done, [6] budget stop
    * - 0x014
      - INT_ENABLE
      - RW
@@ -193,6 +193,26 @@ error.
      - WO
      - --
      - Any write copies the staging registers into the job queue
+   * - 0x028
+     - CYCLES
+     - RO
+     - 0
+     - Clock cycles of the last job that completed, saturating at 0xFFFFFFFF
+   * - 0x02C
+     - BUDGET_INFO
+     - RO
+     - 0
+     - [15:0] CTUs of the last job that completed whose record has a budget-stop flag set in any lane, saturating at 65,535
+   * - 0x030
+     - ERR_ADDR
+     - RO
+     - 0
+     - Start address of the burst that returned the first error response of the job (see Job statistics and error capture)
+   * - 0x034
+     - ERR_INFO
+     - RO
+     - 0
+     - [0] an error response was captured, [3:1] its stream, [5:4] its response code, [31:16] tag of the job
    * - 0x040
      - JOB_SIZE
      - RW
@@ -278,11 +298,16 @@ error.
      - RW
      - 0
      - [15:0] L0 and [31:16] L1 temporal scale factor, signed, 256 is 1.0
-   * - 0x0C0 to 0x100
+   * - 0x084
+     - JOB_FME
+     - RW
+     - 0
+     - [1:0] deciding metric of refinement and bi-prediction (0 SATD, 1 SAD), [15:8] residual clip level ahead of the Hadamard transform in 8-bit units, 0 for no clip
+   * - 0x0C0 to 0x104
      - SHADOW
      - RO
      - 0
-     - The running job's copy of 0x040 to 0x080, at the same order and offset plus 0x80, zero when no job runs
+     - The running job's copy of 0x040 to 0x084, at the same order and offset plus 0x80, zero when no job runs
    * - 0x200 to 0x2CC
      - LAMBDA[q]
      - RW, idle only
@@ -325,6 +350,8 @@ registered level.
      - A PUSH write finds the queue full
    * - 5 abort done
      - An ABORT write has been handled (see Abort)
+   * - 6 budget stop
+     - A record with a budget-stop flag set in any lane is accepted by the sink
 
 Jobs
 ----
@@ -386,6 +413,9 @@ block rows ceil(H/16).
    * - 9
      - feature
      - AMP or bi-prediction enabled on a build without it, or bi-prediction with fewer than two references
+   * - 10
+     - metric
+     - JOB_FME deciding metric of 2 or 3
 
 Abort
 ~~~~~
@@ -410,6 +440,46 @@ data beats. When the last of these responses has arrived, ABORT_INFO is set
 with stopped set, INT_STATUS.abort-done is set and the engine is idle. No done
 interrupt is raised for an aborted job. The queue is kept, and the next job is
 validated after the drain.
+
+Job statistics and error capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CYCLES counts the rising clock edges from the edge that makes the job the
+running job (STATUS.busy and SHADOW are set by it) to the edge that sets
+INT_STATUS.done for it. BUDGET_INFO counts the job's records accepted by the
+sink with the budget-stop flag of lane 0 or lane 1 set. Both registers are
+written together with DONE_INFO when a job completes. While a job runs they
+still hold the figures of the previous completed job, and an aborted or
+rejected job leaves them unchanged.
+
+ERR_ADDR and ERR_INFO capture the first error response (SLVERR or DECERR) of
+the running job. Both are cleared on the edge that starts a job, so while a job
+runs they show its first error so far, and after it completes or is aborted
+they keep it until the next job starts. For a read the captured beat is the
+first R beat with an error response, and ERR_ADDR is the ARADDR of its burst
+(the address of the half that failed, for a row split at 4 KB). For a write it
+is the B response, and ERR_ADDR is the AWADDR of its burst. Responses that
+arrive while an abort drains count. If an R and a B error response arrive in
+the same cycle, the read is captured. Later errors of the same job change
+neither register, but they still mark CTUs and set INT_STATUS as usual.
+
+.. list-table:: ERR_INFO stream codes
+   :header-rows: 1
+
+   * - Code
+     - Stream
+   * - 0
+     - Source picture
+   * - 1
+     - QP map
+   * - 2
+     - L0 strip
+   * - 3
+     - L1 strip
+   * - 4
+     - Motion field read
+   * - 5
+     - Motion field write
 
 Memory formats
 --------------
@@ -762,23 +832,65 @@ reference. Positions outside [-4 range_x, 4 range_x - 4] x
 full-precision SAD and the 8x8 Hadamard SATD (4x4 for PUs with a side of 4 or
 12), normalized per block as in HM. Both are summed over the PU and then
 shifted right by bit depth minus 8, so they are in 8-bit units. The cost is the
-SAD plus the lambda term against the unit's MVP, the same tracker order picks
-the winner, and the entry reports the winner's SAD, SATD and cost.
+deciding metric of JOB_FME (SATD by default, or SAD) plus the lambda term
+against the unit's MVP, the same tracker order picks the winner, and the entry
+reports the winner's SAD, SATD and cost.
 
-The SAD decides, not the SATD, because a Hadamard transform spreads a single
-impulse pixel over all 64 coefficients of its block, and with the impulse noise
-of low-light sensors an SATD decision lands a quarter sample off far more
-often.
+The prediction of a position is the uni-directional HEVC prediction at sample
+precision, and the residual is the source minus that prediction. With a clip
+level L in JOB_FME, each residual sample is clamped to [-L', L'] ahead of the
+Hadamard transform, with L' = L at 8 bits and L' = 4L at 10 bits. The SAD is
+taken from the residual before the clamp. The clip is there because a
+Hadamard transform spreads a single impulse pixel over all 64 coefficients of
+its block, and with the impulse noise of low-light sensors an SATD decision
+without it lands a quarter sample off far more often. The reported SATD is
+always the clamped one, so every reported cost is SAD or SATD plus the lambda
+term.
 
 PUs not refined keep their integer result with SATD marked not computed. A
 refined entry has its refined and SATD-valid flags set, and the final MVs of
 refined 16x16 PUs are the ones written to the line buffer and the motion
 field.
 
-Bi-prediction (large build) averages the final L0 and L1 predictions of each
-2Nx2N PU with the HEVC default weighted prediction, and reports SAD, SATD and
-the cost (SAD plus the lambda term of both MVD lengths added). It is not built in this revision, and
-its entries carry no result.
+Bi-prediction
+-------------
+
+In the large build, a job with the bi-prediction flag (which validation allows
+only with two references) gets one bi-prediction entry for each of the 85
+2Nx2N PUs of every CTU. The entry pairs the final MV of the PU in lane 0 with
+its final MV in lane 1, which are the refined MVs when refinement is on and 4
+times the integer best otherwise.
+
+Each lane predicts the PU at its final MV as a decoder does: the 14-bit
+intermediate samples predSamplesLX of the HEVC 8-tap luma interpolation, with
+an integer position shifted up by 14 minus the bit depth, read from the
+edge-padded reference. The two are combined with the default weighted sample
+prediction, ``Clip3(0, 2^bd - 1, (p0 + p1 + 2^(14 - bd)) >> (15 - bd))``, which
+is bit-exact with a decoder at 8 and 10 bits. The SAD and the 8x8 Hadamard SATD
+of this prediction against the source are formed exactly as in refinement (the
+same clip level, per-block normalization and shift to 8-bit units). The cost is
+
+``cost = metric + ((lambda * (bits0 + bits1) + 8) >> 4)``
+
+where the metric is the SATD or the SAD as JOB_FME selects, and bits0 and bits1
+are the MVD lengths of the two final MVs, each against the MVP of the PU's unit
+in its own lane.
+
+The entry carries no result (valid clear) when the job has no bi-prediction
+flag, which includes every one-reference job and the small build, and when the
+CTU is marked. A mark set by a read error on either lane's data marks the
+whole CTU.
+
+Refinement of both lanes hands its final predictions to tme_bi as a stream of
+8x8 blocks, four blocks per beat in the large build. The blocks come in entry
+order (0 to 84), and inside an entry in raster order, so a CTU is 256 blocks or
+64 beats per lane. Each block carries its entry number, first-block and
+last-block flags, the lane's final MV and MVD length for that PU, the 64
+intermediate samples of the lane and the 64 source samples. tme_bi takes a beat
+only when both lanes offer one, so the two streams stay paired even when one
+lane reaches the end of its refinement first, and no CTU-sized prediction
+buffer is needed. An abort stops both streams and tme_bi with the rest of the
+job.
 
 Record
 ------
@@ -825,6 +937,10 @@ the large build one bi-prediction entry per 2Nx2N PU.
      - Budget stop, lane 1
    * - 67:66
      - Number of references of the job
+   * - 68
+     - Deciding metric is SAD (JOB_FME metric 1)
+   * - 69
+     - Bi-prediction flag of the job
    * - 91:72
      - Search cycles, lane 0
    * - 111:92
@@ -869,9 +985,38 @@ budget-stop and search-cycle fields are zero when lane 1 is not enabled.
 
 Without refinement an entry gives MV = 4 x the integer best, the IME SAD, SATD
 0, the IME cost, valid set, refined and SATD-valid clear. An entry that carries
-no result (marked CTU, a lane or feature the job does not enable, or a
-bi-prediction entry in this revision) is zero except for its PU index and the
-inside flag.
+no result (marked CTU, or a lane or feature the job does not enable) is zero
+except for its PU index and the inside flag.
+
+.. list-table:: Bi-prediction entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - L0 MV x, signed quarter samples
+   * - 23:12
+     - L0 MV y
+   * - 35:24
+     - L1 MV x
+   * - 47:36
+     - L1 MV y
+   * - 67:48
+     - SAD, 8-bit units
+   * - 91:68
+     - SATD, 8-bit units
+   * - 114:92
+     - Cost
+   * - 115
+     - Valid
+   * - 116
+     - Inside: the PU's CU lies inside the picture
+   * - 117
+     - Refined: the job's refinement flag, with valid
+   * - 118
+     - SATD valid, equal to valid
+   * - 127:119
+     - PU index of the 2Nx2N PU within the lane
 
 PU order
 ~~~~~~~~
@@ -957,6 +1102,8 @@ Where requests meet
   empty queue.
 * An ABORT write and the end of the job it names in one cycle: the job
   completes and the abort stops nothing.
+* An R error response and a B error response in one cycle: ERR_ADDR and
+  ERR_INFO capture the read.
 * A job's field-in and field-out buffers must not overlap. If they do, the
   temporal predictors read are undefined, and this is not checked.
 * Read responses and the stream sink never block each other: reads land in

@@ -34,7 +34,7 @@ module tme_out_rec
 );
 
   localparam int unsigned PusPerCu = Cfg.PusPerD;
-  localparam int unsigned BiEntries = Cfg.Bi ? 85 : 1;
+  localparam int unsigned RecordBiEntries = Cfg.Bi ? BiEntries : 1;
   localparam int unsigned BiSlots = 128;
   localparam int unsigned PuSlots = 2 ** PuIndexBits;
   localparam int unsigned LaneBeats = Lanes * Cfg.PusPerLane;
@@ -125,7 +125,7 @@ module tme_out_rec
   function automatic logic [BiSlots-1:0][PuIndexBits-1:0] bi_table();
     logic [BiSlots-1:0][PuIndexBits-1:0] table_out;
     table_out = '0;
-    for (int unsigned e = 1; e < BiEntries; e++) begin
+    for (int unsigned e = 1; e < RecordBiEntries; e++) begin
       int unsigned k;
       int unsigned w;
       int unsigned base;

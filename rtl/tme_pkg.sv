@@ -39,6 +39,18 @@ package tme_pkg;
   localparam int unsigned BudgetBits = 20;
   localparam int unsigned TagBits = 16;
   localparam int unsigned PuIndexBits = 9;
+  localparam int unsigned ClipBits = 8;
+
+  // Bi-prediction
+  localparam int unsigned BiEntries = 85;
+  localparam int unsigned BiEntryBits = 7;
+  localparam int unsigned BiBlocks = 256;
+  localparam int unsigned PredBits = 16;
+  localparam int unsigned BiMvBits = 12;
+  localparam int unsigned BiSadBits = 20;
+  localparam int unsigned BiSatdBits = 24;
+  localparam int unsigned BiCostBits = 23;
+  localparam int unsigned MvdBitsWidth = 7;
 
   // AXI IDs of the read streams and the write stream
   localparam logic [AxiIdBits-1:0] IdSource = 4'd0;
@@ -185,6 +197,8 @@ package tme_pkg;
     logic                         amp;
     logic                         bi;
     logic [3:0]                   program_index;
+    logic                         metric_sad;
+    logic [ClipBits-1:0]          satd_clip;
     logic [7:0]                   range_x;
     logic [7:0]                   range_y;
     logic [BudgetBits-1:0]        budget;
@@ -216,8 +230,32 @@ package tme_pkg;
     RejRange = 4'd6,
     RejBudget = 4'd7,
     RejProgram = 4'd8,
-    RejFeature = 4'd9
+    RejFeature = 4'd9,
+    RejMetric = 4'd10
   } reject_e;
+
+  // Deciding metric of refinement and bi-prediction, JOB_FME[1:0]
+  typedef enum logic [1:0] {
+    MetricSatd = 2'd0,
+    MetricSad = 2'd1
+  } metric_e;
+
+  // Stream of an error response, ERR_INFO[3:1]
+  typedef enum logic [2:0] {
+    ErrSource = 3'd0,
+    ErrQp = 3'd1,
+    ErrStripL0 = 3'd2,
+    ErrStripL1 = 3'd3,
+    ErrFieldIn = 3'd4,
+    ErrFieldOut = 3'd5
+  } err_stream_e;
+
+  // One error response, reported to tme_regs with a valid pulse
+  typedef struct packed {
+    err_stream_e            stream;
+    logic [1:0]             resp;
+    logic [AxiAddrBits-1:0] addr;
+  } err_report_t;
 
   // CTU token passed between pipeline stages
   typedef struct packed {
@@ -321,6 +359,45 @@ package tme_pkg;
     logic [SadBits-1:0]      sad;
     qmv_t                    mv;
   } entry_t;
+
+  // One 8x8 block of a lane's final 2Nx2N prediction, handed to tme_bi. pred holds the 14-bit
+  // intermediate samples and src the source samples, both in raster order inside the block.
+  typedef struct packed {
+    logic                                       valid;
+    logic [BiEntryBits-1:0]                     entry;
+    logic                                       first;
+    logic                                       last;
+    qmv_t                                       mv;
+    logic [MvdBitsWidth-1:0]                    mvd_bits;
+    logic [63:0][PredBits-1:0]                  pred;
+    logic [63:0][MaxSampleBits-1:0]             src;
+  } bi_block_t;
+
+  // Bi-prediction result of one 2Nx2N PU
+  typedef struct packed {
+    logic                  valid;
+    qmv_t                  mv_l1;
+    qmv_t                  mv_l0;
+    logic [BiSadBits-1:0]  sad;
+    logic [BiSatdBits-1:0] satd;
+    logic [BiCostBits-1:0] cost;
+  } bi_result_t;
+
+  // Bi-prediction record entry, one 128-bit beat
+  typedef struct packed {
+    logic [PuIndexBits-1:0]      pu_index;
+    logic                        satd_valid;
+    logic                        refined;
+    logic                        in_picture;
+    logic                        valid;
+    logic [BiCostBits-1:0]       cost;
+    logic [BiSatdBits-1:0]       satd;
+    logic [BiSadBits-1:0]        sad;
+    logic signed [BiMvBits-1:0]  l1_y;
+    logic signed [BiMvBits-1:0]  l1_x;
+    logic signed [BiMvBits-1:0]  l0_y;
+    logic signed [BiMvBits-1:0]  l0_x;
+  } bi_entry_t;
 
   // Line-buffer update for the row below
   typedef struct packed {
