@@ -4,6 +4,8 @@ rtl/common/tme_ram_sp.sv
 rtl/common/tme_ram_1r1w.sv
 rtl/common/tme_fifo.sv
 rtl/common/tme_skid.sv
+rtl/common/tme_fork.sv
+rtl/common/tme_join.sv
 rtl/tme_rd.sv
 rtl/tme_win_fetch.sv
 rtl/tme_win_ring.sv

@@ -77,7 +77,6 @@ module tme_top
   logic                                                                     fetch_q_ready;
   fetch_info_t                                                              fetch_q;
   logic         [               Lanes-1:0]                                  lane_enabled;
-  logic         [               Lanes-1:0]                                  lane_taken_q;
   logic         [               Lanes-1:0]                                  lane_fetch_valid;
   logic         [               Lanes-1:0]                                  lane_fetch_ready;
 
@@ -94,7 +93,6 @@ module tme_top
   // Refinement
   logic         [               Lanes-1:0][PuIndexBits-1:0]                 up_addr;
   logic         [               Lanes-1:0]                                  up_release;
-  logic         [               Lanes-1:0]                                  fme_taken_q;
   logic         [               Lanes-1:0]                                  fme_tok_valid;
   logic         [               Lanes-1:0]                                  fme_tok_ready;
   logic         [               Lanes-1:0]                                  fme_out_valid;
@@ -252,22 +250,21 @@ module tme_top
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_enabled[lane] = (lane < int'(job.num_refs));
-      lane_fetch_valid[lane] = fetch_q_valid && lane_enabled[lane] && !lane_taken_q[lane];
     end
   end
 
-  assign fetch_q_ready = fetch_q_valid && (|lane_enabled) &&
-      (&(lane_taken_q | (lane_fetch_valid & lane_fetch_ready) | ~lane_enabled));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_taken_q <= '0;
-    end else if (job_start || abort || fetch_q_ready) begin
-      lane_taken_q <= '0;
-    end else begin
-      lane_taken_q <= lane_taken_q | (lane_fetch_valid & lane_fetch_ready);
-    end
-  end
+  tme_fork #(
+      .Lanes(Lanes)
+  ) u_fetch_fork (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_start || abort),
+      .enabled_i  (lane_enabled),
+      .in_valid_i (fetch_q_valid),
+      .in_ready_o (fetch_q_ready),
+      .out_valid_o(lane_fetch_valid),
+      .out_ready_i(lane_fetch_ready)
+  );
 
   // Search lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -434,7 +431,17 @@ module tme_top
 
   // Join of the lanes
   // A CTU leaves the search only once every enabled lane is done with it
-  assign searched_valid = (|lane_enabled) && (&(done_valid | ~lane_enabled));
+  tme_join #(
+      .Lanes(Lanes)
+  ) u_search_join (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enabled_i  (lane_enabled),
+      .in_valid_i (done_valid),
+      .in_ready_o (done_ready),
+      .out_valid_o(searched_valid),
+      .out_ready_i(searched_ready)
+  );
 
   always_comb begin
     searched.token = done_token[0];
@@ -443,7 +450,6 @@ module tme_top
       searched.info[lane].budget_stop = done_info[lane].budget_stop;
       searched.info[lane].cycles = done_info[lane].cycles;
       if (!lane_enabled[lane]) searched.info[lane] = '0;
-      done_ready[lane] = searched_valid && searched_ready && lane_enabled[lane];
     end
   end
 
@@ -466,32 +472,35 @@ module tme_top
   );
 
   // Fork of searched CTUs to the refinement of every enabled lane, and join of the refined ones
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      fme_tok_valid[lane] = out_valid && lane_enabled[lane] && !fme_taken_q[lane];
-    end
-  end
+  tme_fork #(
+      .Lanes(Lanes)
+  ) u_refine_fork (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_start || abort),
+      .enabled_i  (lane_enabled),
+      .in_valid_i (out_valid),
+      .in_ready_o (out_ready),
+      .out_valid_o(fme_tok_valid),
+      .out_ready_i(fme_tok_ready)
+  );
 
-  assign out_ready = out_valid && (|lane_enabled) &&
-      (&(fme_taken_q | (fme_tok_valid & fme_tok_ready) | ~lane_enabled));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fme_taken_q <= '0;
-    end else if (job_start || abort || out_ready) begin
-      fme_taken_q <= '0;
-    end else begin
-      fme_taken_q <= fme_taken_q | (fme_tok_valid & fme_tok_ready);
-    end
-  end
-
-  assign refined_valid = (|lane_enabled) && (&(fme_out_valid | ~lane_enabled));
+  tme_join #(
+      .Lanes(Lanes)
+  ) u_refine_join (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enabled_i  (lane_enabled),
+      .in_valid_i (fme_out_valid),
+      .in_ready_o (fme_out_ready),
+      .out_valid_o(refined_valid),
+      .out_ready_i(refined_ready)
+  );
 
   always_comb begin
     refined.token = fme_out_tok[0];
     for (int lane = 0; lane < Lanes; lane++) begin
-      refined.info[lane]  = lane_enabled[lane] ? fme_out_info[lane] : '0;
-      fme_out_ready[lane] = refined_valid && refined_ready && lane_enabled[lane];
+      refined.info[lane] = lane_enabled[lane] ? fme_out_info[lane] : '0;
     end
   end
 
