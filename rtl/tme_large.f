@@ -1,5 +1,6 @@
 // Large build sources, paths from the repository root
 rtl/tme_pkg.sv
+rtl/common/tme_ram_pkg.sv
 rtl/common/tme_ram_sp.sv
 rtl/common/tme_ram_1r1w.sv
 rtl/common/tme_fifo.sv

@@ -4,7 +4,9 @@
 // macros, using the shape that takes the least area, with the write mask tied high. A
 // read of the address written in the same cycle is not allowed, because the macros leave its data
 // undefined, so a caller that needs it must bypass around the RAM.
-module tme_ram_1r1w #(
+module tme_ram_1r1w
+  import tme_ram_pkg::*;
+#(
     parameter  int unsigned Depth    = 64,
     parameter  int unsigned Width    = 32,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
@@ -19,56 +21,9 @@ module tme_ram_1r1w #(
 );
 
   localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned NumShapes = 3;
-
-  // Macro shapes. These functions run only at elaboration, so they stay out of line coverage.
-  // verilator coverage_off
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0, 1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Macro area with its 2 um placement halo, in units of 0.01 um2
-  function automatic int unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 46474;
-      1: return 39552;
-      default: return 20966;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_tiles(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  // Least area, then fewest tiles
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      longint unsigned area = longint'(shape_tiles(shape)) * shape_area(shape);
-      longint unsigned best_area = longint'(shape_tiles(best)) * shape_area(best);
-      if (area < best_area || (area == best_area && shape_tiles(shape) < shape_tiles(best))) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
-
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned MacroDepth = shape_depth(Shape);
-  localparam int unsigned MacroWidth = shape_width(Shape);
+  localparam ram_macro_e Macro = ram_best_macro(PortsReadWrite, Depth, Width);
+  localparam int unsigned MacroDepth = ram_macro(Macro).depth;
+  localparam int unsigned MacroWidth = ram_macro(Macro).width;
   localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -123,8 +78,8 @@ module tme_ram_1r1w #(
       assign rd_enable = rd_en_i && (rd_row == RowBits'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        case (Shape)
-          0: begin : g_128x64
+        case (Macro)
+          MacroRf128x64: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .wclk     (clk_i),
                 .wen_in   (wr_enable),
@@ -137,7 +92,7 @@ module tme_ram_1r1w #(
                 .rdata_out(tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          1: begin : g_64x64
+          MacroRf64x64: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk_i),
                 .wen_in   (wr_enable),

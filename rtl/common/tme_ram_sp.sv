@@ -4,7 +4,9 @@
 // fakeram7 macros, using the shape that takes the least area. Rows of tiles split the depth and
 // columns split the width. Read data appears in the cycle after a read and is undefined after a
 // write.
-module tme_ram_sp #(
+module tme_ram_sp
+  import tme_ram_pkg::*;
+#(
     parameter  int unsigned Depth    = 64,
     parameter  int unsigned Width    = 32,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
@@ -18,70 +20,9 @@ module tme_ram_sp #(
 );
 
   localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned NumShapes = 9;
-
-  // Macro shapes. These functions run only at elaboration, so they stay out of line coverage.
-  // verilator coverage_off
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      0, 1, 2: return 256;
-      3: return 2048;
-      4: return 128;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      0: return 256;
-      1: return 32;
-      2: return 34;
-      3: return 39;
-      4: return 64;
-      5: return 256;
-      6: return 21;
-      7: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  // Macro area with its 2 um placement halo, in units of 0.01 um2
-  function automatic int unsigned shape_area(int unsigned shape);
-    case (shape)
-      0: return 327800;
-      1: return 56856;
-      2: return 59478;
-      3: return 415070;
-      4: return 53043;
-      5: return 189230;
-      6: return 14455;
-      7: return 17110;
-      default: return 18630;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_tiles(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  // Least area, then fewest tiles
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      longint unsigned area = longint'(shape_tiles(shape)) * shape_area(shape);
-      longint unsigned best_area = longint'(shape_tiles(best)) * shape_area(best);
-      if (area < best_area || (area == best_area && shape_tiles(shape) < shape_tiles(best))) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
-
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned MacroDepth = shape_depth(Shape);
-  localparam int unsigned MacroWidth = shape_width(Shape);
+  localparam ram_macro_e Macro = ram_best_macro(PortsOne, Depth, Width);
+  localparam int unsigned MacroDepth = ram_macro(Macro).depth;
+  localparam int unsigned MacroWidth = ram_macro(Macro).width;
   localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -128,8 +69,8 @@ module tme_ram_sp #(
       assign row_enable = en_i && (row == RowBits'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        case (Shape)
-          0: begin : g_256x256
+        case (Macro)
+          MacroRam256x256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -139,7 +80,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          1: begin : g_256x32
+          MacroRam256x32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -149,7 +90,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          2: begin : g_256x34
+          MacroRam256x34: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -159,7 +100,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          3: begin : g_2048x39
+          MacroRam2048x39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -169,7 +110,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          4: begin : g_128x64
+          MacroRam128x64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -179,7 +120,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          5: begin : g_64x256
+          MacroRam64x256: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -189,7 +130,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          6: begin : g_64x21
+          MacroRam64x21: begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
@@ -199,7 +140,7 @@ module tme_ram_sp #(
                 .rd_out (tile_rdata[r][c*MacroWidth+:MacroWidth])
             );
           end
-          7: begin : g_64x25
+          MacroRam64x25: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_enable),
