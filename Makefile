@@ -7,9 +7,10 @@ export JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
-# A build is checked through its top wrapper once its list holds the top level, and module by
-# module before that. The RAM wrappers are also checked at sizes that tile macros.
-sources = $(shell grep -v '^//' rtl/tme_$(1).f)
+# A build list holds its own lines and those of the lists it names with -f. A build is checked
+# through its top wrapper once its list holds the top level, and module by module before that.
+# The RAM wrappers are also checked at sizes that tile macros.
+sources = $(shell grep -v -e '^//' -e '^-f ' rtl/tme_$(1).f; sed -n 's|^-f ||p' rtl/tme_$(1).f | xargs -r grep -hv '^//')
 modules = $(filter-out tme_pkg tme_top_%,$(basename $(notdir $(filter %.sv,$(call sources,$(1))))))
 tops = $(if $(filter rtl/tme_top.sv,$(call sources,$(1))),tme_top_$(1),$(call modules,$(1)))
 RAM_CHECKS := tme_ram_sp:Depth=2048:Width=100 tme_ram_sp:Depth=300:Width=40 \

@@ -20,7 +20,8 @@ if [[ $1 == report ]]; then
     exit 1
   fi
   # A module that no test elaborates has no points at all, so name every file without points
-  for file in $(grep -h -v '^//' rtl/tme_small.f rtl/tme_large.f | grep -v '_pkg.sv$' | sort -u); do
+  lists=(rtl/tme_small.f rtl/tme_large.f $(sed -n 's|^-f ||p' rtl/tme_small.f rtl/tme_large.f))
+  for file in $(grep -h -v -e '^//' -e '^-f ' "${lists[@]}" | grep -v '_pkg.sv$' | sort -u); do
     grep -q "^SF:$file\$" "$2/coverage.info" || echo "no coverage points in $file"
   done
 
