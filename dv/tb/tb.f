@@ -11,4 +11,5 @@ dv/tests/tme_tests_pkg.sv
 dv/tb/tme_tb_apb.sv
 dv/tb/tme_tb_dram.sv
 dv/tb/tme_tb_sink.sv
+dv/tb/tme_tb_cover.sv
 dv/tb/tb.sv

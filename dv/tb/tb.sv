@@ -102,6 +102,20 @@ module tb;
       .rec_rsp_o(rec_rsp)
   );
 
+  tme_tb_cover #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) cover_points (
+      .clk_i(clk),
+      .rst_ni(dut_rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .rec_req_i(rec_req),
+      .rec_rsp_i(rec_rsp)
+  );
+
   always @(posedge clk) begin
     if (!dut_rst_n && irq) $error("irq_o high in reset");
   end
