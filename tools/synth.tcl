@@ -8,16 +8,22 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} \
   [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]]
 read_liberty [lsort [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib]]
 
-# Sources of the file list, without its comments
-set sources {}
-set list_file [open $file_list]
-foreach line [split [read $list_file] \n] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match //* $line]} {
-    lappend sources $line
+# Sources of the file list and of the lists it names with -f, without their comments
+proc read_list {file_list} {
+  set sources {}
+  set list_file [open $file_list]
+  foreach line [split [read $list_file] \n] {
+    set line [string trim $line]
+    if {[string match "-f *" $line]} {
+      lappend sources {*}[read_list [string trim [string range $line 3 end]]]
+    } elseif {$line ne "" && ![string match //* $line]} {
+      lappend sources $line
+    }
   }
+  close $list_file
+  return $sources
 }
-close $list_file
+set sources [read_list $file_list]
 
 set read_args [list -top $top]
 foreach param $params {
