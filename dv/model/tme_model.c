@@ -39,6 +39,7 @@ static size_t stops_room;
 static uint8_t *marks;
 static size_t marks_room;
 static int marked_total;
+static int budget_total;
 
 /* Per-job state of the CTU walk */
 typedef struct {
@@ -77,6 +78,7 @@ void tme_model_reset(void) {
   undo_kind = UNDO_NONE;
   job_records = 0;
   marked_total = 0;
+  budget_total = 0;
   memset(&job, 0, sizeof(job));
 }
 
@@ -187,6 +189,8 @@ static void decode_job(const uint32_t *word, tme_job_t *out) {
   out->fout_stride = word[15];
   out->tscale[0] = (int)(int16_t)(uint16_t)(word[16] & 0xFFFFu);
   out->tscale[1] = (int)(int16_t)(uint16_t)(word[16] >> 16);
+  out->metric = (int)(word[17] & 3u);
+  out->clip = (int)((word[17] >> 8) & 0xFFu);
   out->bps = out->bit10 ? 2 : 1;
   out->ctu_cols = (out->width + 63) / 64;
   out->ctu_rows = (out->height + 63) / 64;
@@ -237,6 +241,8 @@ static int validate_job(tme_job_t *j) {
 
   if ((j->amp && !build.amp) || (j->bi && !build.bi) || (j->bi && j->num_refs < 2))
     return TME_REJ_FEATURE;
+
+  if (j->metric > TME_METRIC_SAD) return TME_REJ_METRIC;
 
   return 0;
 }
@@ -401,6 +407,24 @@ static void pack_entry(uint32_t *word, const tme_entry_t *entry) {
   }
   put_bits(word, 109, 1, (uint64_t)entry->inside);
   put_bits(word, 112, 9, (uint64_t)entry->index);
+}
+
+static void pack_bi_entry(uint32_t *word, const tme_entry_t *entry) {
+  memset(word, 0, 16);
+  if (entry->valid) {
+    put_bits(word, 0, 12, (uint64_t)(entry->mv_x & 0xFFF));
+    put_bits(word, 12, 12, (uint64_t)(entry->mv_y & 0xFFF));
+    put_bits(word, 24, 12, (uint64_t)(entry->mv1_x & 0xFFF));
+    put_bits(word, 36, 12, (uint64_t)(entry->mv1_y & 0xFFF));
+    put_bits(word, 48, 20, entry->sad);
+    put_bits(word, 68, 24, entry->satd);
+    put_bits(word, 92, 23, entry->cost);
+    put_bits(word, 115, 1, 1);
+    put_bits(word, 117, 1, (uint64_t)entry->refined);
+    put_bits(word, 118, 1, 1);
+  }
+  put_bits(word, 116, 1, (uint64_t)entry->inside);
+  put_bits(word, 119, 9, (uint64_t)entry->index);
 }
 
 /* Geometry of lane PU p */
@@ -637,8 +661,13 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
   put_bits(beat, 62, 1, (uint64_t)refine_on);
   put_bits(beat, 63, 1, (uint64_t)job.temporal);
   put_bits(beat, 66, 2, (uint64_t)job.num_refs);
+  put_bits(beat, 68, 1, job.metric == TME_METRIC_SAD);
+  put_bits(beat, 69, 1, (uint64_t)job.bi);
   put_bits(beat, 112, 16, (uint64_t)index);
   if (!marked) {
+    int stopped = 0;
+    for (int l = 0; l < job.num_refs && l < build.lanes; l++) stopped |= stops[2 * index + l];
+    budget_total += stopped;
     put_bits(beat, 32, 6, (uint64_t)qp);
     put_bits(beat, 40, 16, (uint64_t)lambda);
     for (int l = 0; l < job.num_refs && l < build.lanes; l++) {
@@ -656,7 +685,7 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
       pack_entry(record + 4 * (3 + l * build.pus_lane + p), &entry[l][p]);
   if (build.bi)
     for (int k = 0; k < TME_TWO_NX_TWO_N; k++)
-      pack_entry(record + 4 * (3 + 2 * build.pus_lane + k), &bi[k]);
+      pack_bi_entry(record + 4 * (3 + 2 * build.pus_lane + k), &bi[k]);
 
   /* Line buffer and motion field */
   for (int bx = 0; bx < 4 && 4 * cx + bx < job.block_cols; bx++) {
@@ -688,6 +717,7 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
 int tme_model_run(void) {
   job_records = 0;
   marked_total = 0;
+  budget_total = 0;
   if (queue_head == queue_tail) return 0;
 
   decode_job(queue[queue_head].word, &job);
@@ -753,5 +783,7 @@ int tme_model_marked(int record) {
 }
 
 int tme_model_marked_count(void) { return marked_total; }
+
+int tme_model_budget_count(void) { return budget_total; }
 
 int tme_model_job_tag(void) { return job.tag; }

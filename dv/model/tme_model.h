@@ -61,11 +61,12 @@ int tme_model_search_cycles(int record, int lane);
 int tme_model_budget_stop(int record, int lane);
 int tme_model_marked(int record);
 int tme_model_marked_count(void);
+int tme_model_budget_count(void);
 int tme_model_job_tag(void);
 
-/* Refinement and bi-prediction are not built in the block yet, so both
-   switches start cleared and a job's refinement and bi-prediction flags are
-   then run as if clear. */
+/* Both switches start cleared, and a job's refinement or bi-prediction flag
+   is then run as if clear. The testbench sets them for the features the block
+   has. */
 void tme_model_build_refinement(int built);
 void tme_model_build_bi(int built);
 

@@ -17,12 +17,14 @@
 /* Register offsets */
 #define TME_REG_PUSH 0x024u
 #define TME_REG_STAGE_FIRST 0x040u
-#define TME_REG_STAGE_LAST 0x080u
+#define TME_REG_STAGE_LAST 0x084u
 #define TME_REG_LAMBDA_FIRST 0x200u
 #define TME_REG_LAMBDA_LAST 0x2CCu
 #define TME_REG_STEP_FIRST 0x400u
 #define TME_REG_STEP_LAST 0x7FCu
-#define TME_STAGE_WORDS 17
+#define TME_STAGE_WORDS 18
+
+enum { TME_METRIC_SATD, TME_METRIC_SAD };
 
 enum { TME_SRC_ZERO, TME_SRC_SPATIAL, TME_SRC_TEMPORAL, TME_SRC_MVP, TME_SRC_PRIOR };
 
@@ -35,7 +37,8 @@ enum {
   TME_REJ_RANGE,
   TME_REJ_BUDGET,
   TME_REJ_PROGRAM,
-  TME_REJ_FEATURE
+  TME_REJ_FEATURE,
+  TME_REJ_METRIC
 };
 
 typedef struct {
@@ -77,6 +80,8 @@ typedef struct {
   int amp;
   int bi;
   int program;
+  int metric;
+  int clip;
   int tag;
   int range_x;
   int range_y;
@@ -128,9 +133,12 @@ typedef struct {
   int mvd_sum;
 } tme_track_t;
 
+/* Lane or bi-prediction entry; a bi-prediction entry has its L1 MV in mv1 */
 typedef struct {
   int mv_x;
   int mv_y;
+  int mv1_x;
+  int mv1_y;
   uint32_t sad;
   uint32_t satd;
   uint32_t cost;
@@ -209,6 +217,8 @@ void tme_bi_entries(const tme_build_t *build, const tme_job_t *job, const tme_pl
                     const tme_pred_t *pred0, const tme_pred_t *pred1, const tme_entry_t *lane0,
                     const tme_entry_t *lane1, tme_entry_t *bi);
 uint32_t tme_satd_block(const int *diff, int pitch, int size);
+void tme_distortion(const tme_plane_t *src, const tme_job_t *job, int x0, int y0, int w, int h,
+                    const int *pred, uint32_t *sad, uint32_t *satd);
 void tme_interpolate(const tme_plane_t *ref, int bit_depth, int x0, int y0, int w, int h, int qx,
                      int qy, int *pred14);
 

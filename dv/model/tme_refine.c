@@ -103,10 +103,13 @@ uint32_t tme_satd_block(const int *diff, int pitch, int size) {
   return size == 8 ? (sum + 2) >> 2 : (sum + 1) >> 1;
 }
 
-/* SAD and SATD of a prediction against the source, in 8-bit units */
-static void distortion(const tme_plane_t *src, int bit_depth, int x0, int y0, int w, int h,
-                       const int *pred, uint32_t *sad, uint32_t *satd) {
+/* SAD and SATD of a prediction against the source, in 8-bit units. The SATD takes the
+   residual clamped to the job's clip level, the SAD the residual as it is. */
+void tme_distortion(const tme_plane_t *src, const tme_job_t *job, int x0, int y0, int w, int h,
+                    const int *pred, uint32_t *sad, uint32_t *satd) {
   static int diff[64 * 64];
+  int bit_depth = job->bit10 ? 10 : 8;
+  int limit = job->clip << (bit_depth - 8);
   uint32_t sad_sum = 0;
   uint32_t satd_sum = 0;
   int block = (w % 8 || h % 8) ? 4 : 8;
@@ -114,8 +117,9 @@ static void distortion(const tme_plane_t *src, int bit_depth, int x0, int y0, in
   for (int j = 0; j < h; j++)
     for (int i = 0; i < w; i++) {
       int d = full_at(src, x0 + i, y0 + j) - pred[j * w + i];
-      diff[j * w + i] = d;
       sad_sum += (uint32_t)(d < 0 ? -d : d);
+      if (limit) d = d < -limit ? -limit : (d > limit ? limit : d);
+      diff[j * w + i] = d;
     }
   for (int j = 0; j < h; j += block)
     for (int i = 0; i < w; i += block) satd_sum += tme_satd_block(diff + j * w + i, w, block);
@@ -193,12 +197,13 @@ static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_
         uint32_t sad;
         uint32_t satd;
         uni_prediction(ref, bit_depth, x, y, w, h, qx, qy, prediction);
-        distortion(src, bit_depth, x, y, w, h, prediction, &sad, &satd);
+        tme_distortion(src, job, x, y, w, h, prediction, &sad, &satd);
 
         int mvd_x = qx - mvp[0];
         int mvd_y = qy - mvp[1];
         int mvd_sum = (mvd_x < 0 ? -mvd_x : mvd_x) + (mvd_y < 0 ? -mvd_y : mvd_y);
-        uint32_t cost = sad + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
+        uint32_t metric = job->metric == TME_METRIC_SAD ? sad : satd;
+        uint32_t cost = metric + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
         if (tme_track_better(cost, mvd_sum, qx, qy, &best.track)) {
           tme_track_offer(&best.track, satd, cost, mvd_sum, qx, qy);
           best.sad = sad;
@@ -275,16 +280,21 @@ void tme_bi_entries(const tme_build_t *build, const tme_job_t *job, const tme_pl
 
     uint32_t sad;
     uint32_t satd;
-    distortion(src, bit_depth, x, y, w, h, p0, &sad, &satd);
+    tme_distortion(src, job, x, y, w, h, p0, &sad, &satd);
 
     int bits = tme_eg_bits(lane0[p].mv_x - pred0[unit].mvp[0]) +
                tme_eg_bits(lane0[p].mv_y - pred0[unit].mvp[1]) +
                tme_eg_bits(lane1[p].mv_x - pred1[unit].mvp[0]) +
                tme_eg_bits(lane1[p].mv_y - pred1[unit].mvp[1]);
     bi[k].valid = 1;
+    bi[k].mv_x = lane0[p].mv_x;
+    bi[k].mv_y = lane0[p].mv_y;
+    bi[k].mv1_x = lane1[p].mv_x;
+    bi[k].mv1_y = lane1[p].mv_y;
     bi[k].sad = sad;
     bi[k].satd = satd;
-    bi[k].cost = sad + tme_lambda_term(lambda, bits);
+    bi[k].cost = (job->metric == TME_METRIC_SAD ? sad : satd) + tme_lambda_term(lambda, bits);
+    bi[k].refined = lane0[p].refined;
     bi[k].satd_valid = 1;
   }
 }

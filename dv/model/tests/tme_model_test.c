@@ -53,6 +53,8 @@ typedef struct {
   int refine;
   int amp;
   int bi;
+  int metric;
+  int clip;
   int program;
   int tag;
   int range_x;
@@ -122,6 +124,7 @@ static void push_job(const job_cfg_t *c) {
   tme_model_apb_write(0x078, c->fout_base);
   tme_model_apb_write(0x07C, c->fout_stride);
   tme_model_apb_write(0x080, ((uint32_t)c->tscale[0] & 0xFFFFu) | ((uint32_t)c->tscale[1] << 16));
+  tme_model_apb_write(0x084, ((uint32_t)c->metric & 3u) | (((uint32_t)c->clip & 0xFFu) << 8));
   tme_model_apb_write(0x024, 1);
 }
 
@@ -219,6 +222,25 @@ static rec_entry_t rec_entry(int record, int beat) {
   e.satd_valid = (int)rec_bits(record, beat, 111, 1);
   e.index = (int)rec_bits(record, beat, 112, 9);
   e.zero_top = rec_bits(record, beat, 121, 7) == 0;
+  return e;
+}
+
+static rec_entry_t rec_bi_entry(int record, int k, int *mv1_x, int *mv1_y) {
+  int beat = 677 + k;
+  rec_entry_t e;
+  e.mv_x = sext(rec_bits(record, beat, 0, 12), 12);
+  e.mv_y = sext(rec_bits(record, beat, 12, 12), 12);
+  *mv1_x = sext(rec_bits(record, beat, 24, 12), 12);
+  *mv1_y = sext(rec_bits(record, beat, 36, 12), 12);
+  e.sad = (uint32_t)rec_bits(record, beat, 48, 20);
+  e.satd = (uint32_t)rec_bits(record, beat, 68, 24);
+  e.cost = (uint32_t)rec_bits(record, beat, 92, 23);
+  e.valid = (int)rec_bits(record, beat, 115, 1);
+  e.inside = (int)rec_bits(record, beat, 116, 1);
+  e.refined = (int)rec_bits(record, beat, 117, 1);
+  e.satd_valid = (int)rec_bits(record, beat, 118, 1);
+  e.index = (int)rec_bits(record, beat, 119, 9);
+  e.zero_top = 1;
   return e;
 }
 
@@ -418,6 +440,17 @@ static void test_validation(void) {
     c = base;
     c.bi = 1;
     CHECK(run_reason(&c) == -9, "bi-prediction with one reference");
+    c = base;
+    c.metric = 1;
+    c.clip = 255;
+    CHECK(run_reason(&c) == 2, "SAD metric and the largest clip");
+    for (int m = 2; m < 4; m++) {
+      c = base;
+      c.metric = m;
+      CHECK(run_reason(&c) == -10, "metric %d", m);
+      c.bi = 1;
+      CHECK(run_reason(&c) == -9, "feature before metric %d", m);
+    }
 
     /* Program checks */
     struct {
@@ -852,18 +885,20 @@ static uint32_t bf_hadamard(const int *d, int pitch, int n) {
 }
 
 /* SAD and SATD of a prediction over a PU, 8-bit units */
-static void bf_cost_of(const bf_pictures_t *p, int depth, const int *rect, const int *pred,
-                       uint32_t *sad, uint32_t *satd) {
+static void bf_cost_of(const bf_pictures_t *p, int depth, int clip, const int *rect,
+                       const int *pred, uint32_t *sad, uint32_t *satd) {
   static int d[64 * 64];
   int w = rect[2];
   int h = rect[3];
   int n = (w == 4 || w == 12 || h == 4 || h == 12) ? 4 : 8;
+  int bound = clip * (depth == 10 ? 4 : 1);
   uint32_t a = 0;
   uint32_t b = 0;
   for (int j = 0; j < h; j++)
     for (int i = 0; i < w; i++) {
-      d[j * w + i] = bf_full(p, p->src_full, rect[0] + i, rect[1] + j) - pred[j * w + i];
-      a += (uint32_t)abs(d[j * w + i]);
+      int v = bf_full(p, p->src_full, rect[0] + i, rect[1] + j) - pred[j * w + i];
+      a += (uint32_t)abs(v);
+      d[j * w + i] = clip && v > bound ? bound : (clip && v < -bound ? -bound : v);
     }
   for (int j = 0; j < h; j += n)
     for (int i = 0; i < w; i += n) b += bf_hadamard(d + j * w + i, w, n);
@@ -905,10 +940,10 @@ static void bf_refine(const bf_pictures_t *p, const uint16_t *ref, const job_cfg
               depth);
       uint32_t sad;
       uint32_t satd;
-      bf_cost_of(p, depth, rect, pred, &sad, &satd);
+      bf_cost_of(p, depth, c->clip, rect, pred, &sad, &satd);
       int dx = qx - mvp[0];
       int dy = qy - mvp[1];
-      uint32_t cost = sad + (uint32_t)((lambda * (bf_bits(dx) + bf_bits(dy)) + 8) / 16);
+      uint32_t cost = (c->metric ? sad : satd) + (uint32_t)((lambda * (bf_bits(dx) + bf_bits(dy)) + 8) / 16);
       uint64_t key = ((uint64_t)cost << 35) | ((uint64_t)(abs(dx) + abs(dy)) << 22) |
                      ((uint64_t)(qy + 1024) << 11) | (uint64_t)(qx + 1024);
       if (!have || key < best_key) {
@@ -937,13 +972,13 @@ static void bf_bi(const bf_pictures_t *p, const job_cfg_t *c, int lambda, const 
       int b = bf_pred14(p, p->ref_full[1], depth, rect[0] + i, rect[1] + j, l1->mv_x, l1->mv_y);
       pred[j * rect[2] + i] = bf_clip(bf_floor_div(a + b + (1 << (14 - depth)), 1 << (15 - depth)), depth);
     }
-  bf_cost_of(p, depth, rect, pred, &r->sad, &r->satd);
+  bf_cost_of(p, depth, c->clip, rect, pred, &r->sad, &r->satd);
   int bits = bf_bits(l0->mv_x - mvp0[0]) + bf_bits(l0->mv_y - mvp0[1]) + bf_bits(l1->mv_x - mvp1[0]) +
              bf_bits(l1->mv_y - mvp1[1]);
-  r->cost = r->sad + (uint32_t)((lambda * bits + 8) / 16);
+  r->cost = (c->metric ? r->sad : r->satd) + (uint32_t)((lambda * bits + 8) / 16);
   r->mv_x = 0;
   r->mv_y = 0;
-  r->refined = 0;
+  r->refined = l0->refined;
 }
 
 static uint16_t *bf_load_full(uint32_t base, uint32_t stride, int width, int height, int bit10) {
@@ -1026,7 +1061,9 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
       CHECK(rec_bits(r, 0, 63, 1) == (uint64_t)c->temporal, "CTU %d temporal flag", r);
       CHECK(rec_bits(r, 0, 66, 2) == (uint64_t)c->refs, "CTU %d references", r);
       CHECK(rec_bits(r, 0, 112, 16) == (uint64_t)r, "CTU %d raster index", r);
-      CHECK(rec_bits(r, 0, 38, 2) == 0 && rec_bits(r, 0, 68, 4) == 0, "CTU %d reserved bits", r);
+      CHECK(rec_bits(r, 0, 68, 1) == (uint64_t)(c->metric == 1), "CTU %d metric flag", r);
+      CHECK(rec_bits(r, 0, 69, 1) == (uint64_t)c->bi, "CTU %d bi-prediction flag", r);
+      CHECK(rec_bits(r, 0, 38, 2) == 0 && rec_bits(r, 0, 70, 2) == 0, "CTU %d reserved bits", r);
       if (marked) {
         CHECK(rec_bits(r, 0, 32, 6) == 0 && rec_bits(r, 0, 40, 16) == 0 &&
                   rec_bits(r, 0, 64, 2) == 0 && rec_bits(r, 0, 72, 40) == 0,
@@ -1187,23 +1224,29 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
       /* Bi-prediction entries */
       if (large)
         for (int k = 0; k < 85; k++) {
-          rec_entry_t e = rec_entry(r, 677 + k);
+          int mv1_x;
+          int mv1_y;
+          rec_entry_t e = rec_bi_entry(r, k, &mv1_x, &mv1_y);
           int q = (k - 1) / 21;
           int w = (k - 1) % 21;
           int p = k == 0 ? 0 : bf_lane_index(&b, 1 + q, w == 0 ? 0 : (w <= 4 ? 13 * w : 65 + w - 5));
           int unit, pos, rect[4], cu[4];
           bf_pu_rect(&b, cx, cy, p, &unit, &pos, rect, cu);
           int inside = cu[0] + cu[2] <= c->width && cu[1] + cu[2] <= c->height;
-          CHECK(e.index == p && e.inside == inside && e.zero_top && e.mv_x == 0 && e.mv_y == 0 && !e.refined,
-                "CTU %d bi entry %d index", r, k);
+          CHECK(e.index == p && e.inside == inside, "CTU %d bi entry %d index", r, k);
           if (bi_on && c->bi && !marked) {
             bf_result_t bi;
             bf_bi(&pics, c, test_lambda[qp], rect, &want[0][p], &want[1][p], mvps[0][unit], mvps[1][unit], &bi);
-            CHECK(e.valid && e.satd_valid && e.sad == bi.sad && e.satd == bi.satd && e.cost == bi.cost,
+            CHECK(e.valid && e.satd_valid && e.refined == (refine_on && c->refine) &&
+                      e.mv_x == want[0][p].mv_x && e.mv_y == want[0][p].mv_y &&
+                      mv1_x == want[1][p].mv_x && mv1_y == want[1][p].mv_y,
+                  "CTU %d bi entry %d flags and MVs", r, k);
+            CHECK(e.sad == bi.sad && e.satd == bi.satd && e.cost == bi.cost,
                   "CTU %d bi entry %d got sad %u satd %u cost %u, want %u %u %u", r, k, e.sad, e.satd,
                   e.cost, bi.sad, bi.satd, bi.cost);
           } else {
-            CHECK(!e.valid && !e.satd_valid && e.sad == 0 && e.satd == 0 && e.cost == 0,
+            CHECK(!e.valid && !e.satd_valid && !e.refined && e.mv_x == 0 && e.mv_y == 0 && mv1_x == 0 &&
+                      mv1_y == 0 && e.sad == 0 && e.satd == 0 && e.cost == 0,
                   "CTU %d bi entry %d carries no result", r, k);
           }
         }
@@ -1226,6 +1269,12 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
             CHECK(tme_model_field_byte(a + (uint32_t)k) == expect[k], "field byte %d of block (%d,%d)", k, bx, by);
         }
     }
+
+  /* Records with a budget stop in either lane, as BUDGET_INFO counts them */
+  int stopped = 0;
+  for (int r = 0; r < records; r++) stopped += rec_bits(r, 0, 64, 2) != 0;
+  CHECK(tme_model_budget_count() == stopped, "budget count %d, the records give %d", tme_model_budget_count(),
+        stopped);
 
   /* Bytes around the field are not written */
   CHECK(tme_model_field_byte(c->fout_base - 1) == -1, "byte before the field");
@@ -1549,6 +1598,8 @@ static void test_random(int jobs, int features) {
     c.amp = large && (rng() & 1);
     c.refine = (int)(rng() & 1);
     c.bi = c.refs == 2 && (rng() & 1);
+    c.metric = features ? (int)(rng() & 1) : 0;
+    c.clip = features && (rng() & 1) ? rng_range(1, 255) : 0;
     c.temporal = (int)(rng() & 1);
     c.tscale[0] = rng_range(-600, 600);
     c.tscale[1] = rng_range(-600, 600);
@@ -1651,6 +1702,8 @@ static void test_refine_arithmetic(void) {
   tme_plane_load(&ramp, 0x9000, 128, 128, 32, 0, 1);
   tme_plane_load(&flat10, 0x20000, 256, 128, 32, 1, 1);
   int pred[64];
+  uint32_t sad;
+  uint32_t satd;
   for (int q = 0; q < 16; q++) {
     tme_interpolate(&flat, 8, 20, 10, 8, 8, q % 4 + 4, q / 4 - 8, pred);
     CHECK(pred[0] == 6400 && pred[63] == 6400, "flat prediction phase %d", q);
@@ -1663,6 +1716,25 @@ static void test_refine_arithmetic(void) {
   CHECK(pred[0] == 64 * 70 + 15, "quarter-sample ramp %d", pred[0]);
   tme_interpolate(&ramp, 8, 20, 10, 8, 8, 3, 6, pred);
   CHECK(pred[0] == 64 * 70 + 64 - 15, "three-quarter ramp with a vertical phase %d", pred[0]);
+
+  /* An impulse in the residual, without and with the clip, at both depths */
+  tme_job_t job;
+  memset(&job, 0, sizeof(job));
+  for (int k = 0; k < 64; k++) pred[k] = 100;
+  pred[27] = 300;
+  tme_distortion(&flat, &job, 20, 10, 8, 8, pred, &sad, &satd);
+  CHECK(sad == 200 && satd == 3200, "impulse without clip: sad %u satd %u", sad, satd);
+  job.clip = 24;
+  tme_distortion(&flat, &job, 20, 10, 8, 8, pred, &sad, &satd);
+  CHECK(sad == 200 && satd == 384, "impulse clipped to 24: sad %u satd %u", sad, satd);
+  job.bit10 = 1;
+  for (int k = 0; k < 64; k++) pred[k] = 500;
+  pred[27] = 1000;
+  tme_distortion(&flat10, &job, 20, 10, 8, 8, pred, &sad, &satd);
+  CHECK(sad == 125 && satd == 384, "10-bit impulse clipped to 4 x 24: sad %u satd %u", sad, satd);
+  pred[27] = 480;
+  tme_distortion(&flat10, &job, 20, 10, 8, 8, pred, &sad, &satd);
+  CHECK(sad == 5 && satd == 80, "10-bit impulse inside the clip: sad %u satd %u", sad, satd);
   tme_plane_free(&flat);
   tme_plane_free(&ramp);
   tme_plane_free(&flat10);
@@ -1704,18 +1776,22 @@ static void fill_quarter(const job_cfg_t *c, int lane, int qx, int qy, uint32_t 
   free(pics.ref_full[0]);
 }
 
+/* Variants 3 to 5 run bi-prediction: SATD without clip, SAD at 10 bits, SATD with a clip */
 static void test_refine(void) {
-  for (int variant = 0; variant < 4; variant++) {
+  for (int variant = 0; variant < 6; variant++) {
     int large = variant > 0;
+    int bi = variant >= 3;
     tb_mem_init(MEM_BYTES);
     tme_model_init(large);
     tme_model_build_refinement(1);
-    tme_model_build_bi(variant == 3);
-    job_cfg_t c = default_job(192, 128, variant == 2);
+    tme_model_build_bi(bi);
+    job_cfg_t c = default_job(192, 128, variant == 2 || variant == 4);
     c.refine = 1;
-    c.amp = variant >= 2;
-    c.refs = variant == 3 ? 2 : 1;
-    c.bi = variant == 3;
+    c.amp = variant >= 2 && variant != 5;
+    c.refs = bi ? 2 : 1;
+    c.bi = bi;
+    c.metric = variant == 4;
+    c.clip = variant == 5 ? 24 : (variant == 1 ? 7 : 0);
     c.range_x = 32;
     c.range_y = 24;
     write_step(0, 0, TME_SRC_ZERO, 0, 2, 0, 0, 12, 8, 4);
@@ -1735,7 +1811,7 @@ static void test_refine(void) {
 
     push_job(&c);
     int records = tme_model_run();
-    bf_check_job_as(large, &c, records, 1, variant == 3);
+    bf_check_job_as(large, &c, records, 1, bi);
 
     /* The interior 32x32 PU of Q3 in CTU 1 finds the construction exactly */
     int pus_d = large ? 13 : 5;
@@ -1748,7 +1824,7 @@ static void test_refine(void) {
     c.refine = 0;
     push_job(&c);
     records = tme_model_run();
-    bf_check_job_as(large, &c, records, 1, variant == 3);
+    bf_check_job_as(large, &c, records, 1, bi);
   }
 }
 
