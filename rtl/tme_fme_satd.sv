@@ -8,6 +8,8 @@ module tme_fme_satd
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  logic                                          bit10_i,
+    input  logic [ ClipBits-1:0]                          clip_i,
     input  logic                                          valid_i,
     input  logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] src_i,
     input  logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] pred_i,
@@ -21,8 +23,16 @@ module tme_fme_satd
   typedef logic signed [19:0] coef_t;
   typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
 
+  // Residual clip level, four times the 8-bit level at 10 bits and none at 0
+  logic [11:0] limit;
+  logic        clipping;
+
+  assign limit = bit10_i ? {2'b00, clip_i, 2'b00} : {4'd0, clip_i};
+  assign clipping = clip_i != '0;
+
   // Differences, masked, and the 4x4 transform of every quarter. The first two
-  // butterfly stages of the 8x8 transform are exactly these 4x4 transforms.
+  // butterfly stages of the 8x8 transform are exactly these 4x4 transforms. The
+  // SAD takes the residual before its clip.
   logic          valid_1_q;
   logic          quad_1_q;
   block_t        four_q;
@@ -48,6 +58,8 @@ module tme_fme_satd
           m[row][col] = covered ? coef_t'($signed({1'b0, src_i[row][col]})) -
               coef_t'($signed({1'b0, pred_i[row][col]})) : '0;
           sad += 16'(m[row][col] < 0 ? -m[row][col] : m[row][col]);
+          if (clipping && m[row][col] > coef_t'(limit)) m[row][col] = coef_t'(limit);
+          else if (clipping && m[row][col] < -coef_t'(limit)) m[row][col] = -coef_t'(limit);
         end
       end
       for (int span = 1; span < 4; span *= 2) begin

@@ -13,6 +13,7 @@ module tme_fme_slot
     input logic clk_i,
     input logic rst_ni,
     input logic bit10_i,
+    input logic [ClipBits-1:0] clip_i,
 
     // Patch writes from the loader
     input logic                 wr_en_i,
@@ -128,6 +129,8 @@ module tme_fme_slot
   ) u_satd (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .bit10_i(bit10_i),
+      .clip_i (clip_i),
       .valid_i(interp_valid),
       .src_i  (source_q[FilterLatency-1]),
       .pred_i (pred),

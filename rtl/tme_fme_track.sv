@@ -13,6 +13,7 @@ module tme_fme_track
     input logic clear_i,
 
     input logic                  bit10_i,
+    input logic                  metric_sad_i,
     input logic [           7:0] range_x_i,
     input logic [           7:0] range_y_i,
     input logic [LambdaBits-1:0] lambda_i,
@@ -194,7 +195,8 @@ module tme_fme_track
         for (int gp = 0; gp < GroupPus; gp++) begin
           logic [LambdaBits+6:0] term;
           term = (LambdaBits + 7)'(lambda_i) * (LambdaBits + 7)'(rate_bits_q[gp]) + 23'd8;
-          cost_q[gp] <= CostBits'(rate_sad_q[gp]) + CostBits'(term >> 4);
+          cost_q[gp] <= CostBits'(metric_sad_i ? rate_sad_q[gp] : rate_satd_q[gp]) +
+              CostBits'(term >> 4);
         end
       end
     end

@@ -28,7 +28,9 @@ module tb_fme #(
     input int bit10,
     input int range_x,
     input int range_y,
-    input int amp
+    input int amp,
+    input int metric,
+    input int clip
   );
   import "DPI-C" function void tb_fme_planes(
     input int unsigned src_base,
@@ -192,7 +194,11 @@ module tb_fme #(
   int range_y;
   int bit10;
   int amp;
+  int metric;
+  int clip;
   int lambda;
+  int metrics_seen [2];
+  int clipped_jobs;
 
   function automatic int draw(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -233,12 +239,19 @@ module tb_fme #(
     tb_fme_planes(SrcBase, RefBase, Stride);
   endtask
 
-  task automatic start_job(int refine, int flat);
+  // A metric or clip of -1 is drawn at random
+  task automatic start_job(int refine, int flat, int want_metric = -1, int want_clip = -1);
+    metric = want_metric >= 0 ? want_metric : draw(0, 1);
+    clip   = want_clip >= 0 ? want_clip : (draw(0, 2) == 0 ? 0 : draw(1, 40));
+    if (refine) begin
+      metrics_seen[metric]++;
+      if (clip != 0) clipped_jobs++;
+    end
     bit10 = Large ? draw(0, 1) : 0;
     amp = Large ? draw(0, 1) : 0;
     range_x = draw(1, 4) == 1 ? Cfg.RangeX : draw(8, Cfg.RangeX);
     range_y = draw(1, 4) == 1 ? Cfg.RangeY : draw(8, Cfg.RangeY);
-    tb_fme_setup(int'(Large), Width, Height, bit10, range_x, range_y, amp);
+    tb_fme_setup(int'(Large), Width, Height, bit10, range_x, range_y, amp, metric, clip);
     make_pictures(flat);
     job = '0;
     job.width = 13'(Width);
@@ -247,6 +260,8 @@ module tb_fme #(
     job.num_refs = 2'd1;
     job.refine = 1'(refine);
     job.amp = 1'(amp);
+    job.metric_sad = metric == int'(MetricSad);
+    job.satd_clip = ClipBits'(clip);
     job.range_x = 8'(range_x);
     job.range_y = 8'(range_y);
     job.ctu_cols = 7'((Width + 63) / 64);
@@ -337,8 +352,8 @@ module tb_fme #(
 
     while (!out_valid) @(negedge clk);
     cycles = cycle - start_cycle;
-    $display("tb_fme: CTU (%0d,%0d) refine %0d bit10 %0d amp %0d: %0d cycles", cx, cy, refine,
-             bit10, amp, cycles);
+    $display("tb_fme: CTU (%0d,%0d) refine %0d bit10 %0d amp %0d metric %0d clip %0d: %0d cycles",
+             cx, cy, refine, bit10, amp, metric, clip, cycles);
     if (out_tok !== tok_held) begin
       $error("tb_fme: token changed");
       errors++;
@@ -421,13 +436,17 @@ module tb_fme #(
     checked = 0;
     refined_pus = 0;
     aborts = 0;
+    metrics_seen = '{0, 0};
+    clipped_jobs = 0;
     cycle = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    start_job(1, 0);
+    // Both metrics, with and without a clip
+    start_job(1, 0, int'(MetricSatd), draw(1, 40));
     run_ctu(0, 0, 1, 0);
     run_ctu(3, 1, 1, 1);
+    start_job(1, 0, int'(MetricSad), draw(0, 1) * draw(1, 40));
     run_ctu(1, 2, 1, 1);
     if (scenario == "abort") begin
       start_job(1, 0);
@@ -438,9 +457,9 @@ module tb_fme #(
       run_ctu(0, 1, 1, 1);
     end
     if (scenario == "long") begin
-      start_job(1, 1);
+      start_job(1, 1, int'(MetricSatd), 0);
       run_ctu(2, 2, 1, 0);
-      start_job(1, 0);
+      start_job(1, 0, int'(MetricSatd), 0);
       run_ctu(3, 2, 1, 1);
     end
     start_job(0, 0);
@@ -449,6 +468,10 @@ module tb_fme #(
     if (releases < 4 + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0) ||
         releases > 4 + aborts + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0)) begin
       $error("tb_fme: %0d upstream releases", releases);
+      errors++;
+    end
+    if (metrics_seen[MetricSatd] == 0 || metrics_seen[MetricSad] == 0 || clipped_jobs == 0) begin
+      $error("tb_fme: metrics or clip not exercised");
       errors++;
     end
     if (refined_pus == 0) begin

@@ -14,7 +14,8 @@ static tme_plane_t ref_plane;
 static tme_entry_t entry[TME_MAX_PUS_LANE];
 static tme_pred_t pred[TME_UNITS];
 
-void tb_fme_setup(int large, int width, int height, int bit10, int range_x, int range_y, int amp) {
+void tb_fme_setup(int large, int width, int height, int bit10, int range_x, int range_y, int amp,
+                  int metric, int clip) {
   memset(&build, 0, sizeof(build));
   build.large = large;
   build.lanes = large ? 2 : 1;
@@ -34,6 +35,8 @@ void tb_fme_setup(int large, int width, int height, int bit10, int range_x, int 
   job.num_refs = 1;
   job.refine = 1;
   job.amp = amp;
+  job.metric = metric;
+  job.clip = clip;
   job.range_x = range_x;
   job.range_y = range_y;
   job.ctu_cols = (width + 63) / 64;
