@@ -35,6 +35,7 @@ rtl/tme_fme_load.sv
 rtl/tme_fme_track.sv
 rtl/tme_fme.sv
 rtl/tme_regs_check.sv
+rtl/tme_regs_queue.sv
 rtl/tme_regs.sv
 rtl/tme_out_rec.sv
 rtl/tme_out_field.sv

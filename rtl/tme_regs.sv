@@ -243,7 +243,6 @@ module tme_regs
 
   // Queue
   logic queue_push;
-  logic queue_ready;
   logic queue_valid;
   job_t queue_head;
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
@@ -420,7 +419,6 @@ module tme_regs
   assign read_data = step_read_q ? (step_read_written_q ? ram_rdata : '0) : prdata_q;
 
   // Write actions
-  assign queue_full = 4'(queue_count) == QueueFull;
   assign table_write = access_write && (sel_q == SelLambda || sel_q == SelStep);
   assign push_write = access_write && (sel_q == SelPush);
   assign push_refused = push_write && queue_full_q;
@@ -513,20 +511,16 @@ module tme_regs
   );
 
   // Job queue
-  tme_fifo #(
-      .T    (job_t),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (queue_push),
-      .in_ready_o (queue_ready),
-      .in_data_i  (stage_q),
-      .out_valid_o(queue_valid),
-      .out_ready_i(decide),
-      .out_data_o (queue_head),
-      .count_o    (queue_count)
+  tme_regs_queue u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .entry_i(stage_q),
+      .pop_i  (decide),
+      .valid_o(queue_valid),
+      .head_o (queue_head),
+      .count_o(queue_count),
+      .full_o (queue_full)
   );
 
   // Head validation, ahead of the start so that a job can follow the previous one at once
@@ -703,12 +697,8 @@ module tme_regs
   else $error("tme_regs: PREADY high in reset");
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> !queue_full)
   else $error("tme_regs: push into a full queue");
-
-  a_queue_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 4'(queue_count) <= QueueFull)
-  else $error("tme_regs: queue count past its depth");
 
   a_start_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_o |-> busy_o && !abort_o)

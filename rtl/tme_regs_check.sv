@@ -75,7 +75,7 @@ module tme_regs_check
 
   always_comb begin
     unused_fields = ^{job_i.tag, job_i.program_index, job_i.refine, job_i.tscale, job_i.ctu_rows,
-                      job_i.block_rows};
+                      job_i.block_rows, job_i.metric_sad, job_i.satd_clip};
     for (int s = 0; s < StepsPerProgram; s++) begin
       unused_fields ^= ^{program_i[s].off_x, program_i[s].off_y, program_i[s].reserved_rate,
                          program_i[s].reserved_lo, program_i[s].reserved_hi};
