@@ -549,3 +549,56 @@ Ports
    * - idle_o
      - out
      - No CTU in progress and nothing offered, for the abort drain
+
+tme_bi
+------
+
+Large build only. tme_bi pairs the final-prediction streams of the two lanes'
+tme_fme, forms the bi-prediction of every 2Nx2N PU with its SAD, SATD and cost,
+and keeps the 85 results of a CTU for tme_out.
+
+A beat is taken only when both lanes offer one, and ready goes to both lanes in
+the same cycle. Each of the four blocks of a beat has its own datapath
+(``tme_bi_block``): the average with its clip to the sample range, the
+residual, its magnitude for the SAD and its clamp for the SATD, then the 8x8
+Hadamard transform as six butterfly passes, two per registered stage, and the
+magnitude sums, two adder levels per stage. The block's SAD and normalized
+SATD leave it 11 cycles after the beat. Four more stages follow: the sums of the
+beat, the running sums of the entry, the shift to 8-bit units with the cost,
+and the RAM write. A beat whose first block does not end its entry holds four
+blocks of one PU and adds to the running sums. Any other beat holds four 8x8
+PUs, and each of its blocks is a result of its own. A beat's results are
+written 15 cycles after it is taken.
+
+Entry e is stored in RAM e mod 4 at word e / 4, so the four results of an 8x8
+beat go to four different RAMs in one cycle. Each RAM holds two buffers of 32
+words, and the MVs are kept at the 12 bits of the record. A buffer is held from
+the first beat of its CTU until tme_out releases it, and the first beat of a
+CTU waits while both are held. The done token is raised in the cycle after the
+CTU's last write, and tme_top joins it with the lanes' refined CTU in front of
+tme_out. A CTU takes 64 beats, far fewer cycles than its refinement, so the
+buffers stall the lanes only when the record sink is slow.
+
+Job start and abort clear the pipeline and the buffer counts. A job without
+the bi-prediction flag takes no beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - valid_i[lane], ready_o[lane], block_i[lane][S], lambda_i[lane]
+     - in, out, in, in
+     - Final-prediction beats of each lane's tme_fme, ``bi_block_t`` per slot,
+       and the CTU's lambda. Lane 0 gives the source samples and the lambda
+   * - res_addr_i, res_o, res_release_i
+     - in, out, in
+     - Result read port for tme_out, ``bi_result_t`` of the entry one cycle
+       after the address
+   * - done_valid_o, done_ready_i
+     - out, in
+     - One token per CTU once its 85 results are written
+   * - idle_o
+     - out
+     - Nothing in the pipeline, for the abort drain

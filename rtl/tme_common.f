@@ -34,6 +34,8 @@ rtl/tme_fme_slot.sv
 rtl/tme_fme_load.sv
 rtl/tme_fme_track.sv
 rtl/tme_fme.sv
+rtl/tme_bi_block.sv
+rtl/tme_bi.sv
 rtl/tme_regs_check.sv
 rtl/tme_regs_queue.sv
 rtl/tme_regs.sv
