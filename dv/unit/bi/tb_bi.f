@@ -1,0 +1,1 @@
+dv/unit/bi/tb_bi.sv
