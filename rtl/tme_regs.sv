@@ -31,7 +31,7 @@ module tme_regs
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
-  localparam int unsigned StageWords = 17;
+  localparam int unsigned StageWords = 18;
   localparam int unsigned StepWords = NumPrograms * StepsPerProgram * 2;
   localparam int unsigned StepAddrBits = $clog2(StepWords);
   localparam int unsigned FetchBits = $clog2(StepsPerProgram * 2);
@@ -51,6 +51,7 @@ module tme_regs
   localparam logic [9:0] WordAbortInfo = 10'h008;
   localparam logic [9:0] WordPush = 10'h009;
   localparam logic [9:0] WordStage = 10'h010;
+  localparam logic [9:0] WordStageFme = 10'h021;
   localparam logic [9:0] WordShadow = 10'h030;
   localparam logic [9:0] WordLambda = 10'h080;
   localparam logic [9:0] WordStep = 10'h100;
@@ -90,6 +91,13 @@ module tme_regs
     ValDone
   } val_state_e;
 
+  // A queued job keeps the high bit of its metric field for validation, since job_t holds only
+  // the SAD select
+  typedef struct packed {
+    logic metric_high;
+    job_t job;
+  } queued_t;
+
   // Register word of a job descriptor, in staging order
   // verilator lint_off UNUSEDSIGNAL
   // The derived counts have no register word
@@ -125,6 +133,7 @@ module tme_regs
       5'd14: value = job.fout_base;
       5'd15: value = job.fout_stride;
       5'd16: value = {job.tscale[1], job.tscale[0]};
+      5'd17: value = {16'b0, job.satd_clip, 7'b0, job.metric_sad};
       default: value = '0;
     endcase
     return value;
@@ -167,6 +176,10 @@ module tme_regs
       5'd14: next.fout_base = data;
       5'd15: next.fout_stride = data;
       5'd16: next.tscale = data;
+      5'd17: begin
+        next.metric_sad = data[0];
+        next.satd_clip  = data[15:8];
+      end
       default: ;
     endcase
     return next;
@@ -214,6 +227,7 @@ module tme_regs
 
   // Registers
   job_t stage_q;
+  logic stage_metric_high_q;
   job_t job_q;
   program_t program_q;
   logic [NumQp-1:0][LambdaBits-1:0] lambda_q;
@@ -244,7 +258,8 @@ module tme_regs
   // Queue
   logic queue_push;
   logic queue_valid;
-  job_t queue_head;
+  queued_t queue_entry;
+  queued_t queue_head;
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
   logic queue_full;
   logic push_write;
@@ -253,6 +268,7 @@ module tme_regs
   // Validation
   val_state_e val_state_q;
   job_t cand_q;
+  logic cand_metric_high_q;
   program_t cand_program_q;
   logic [FetchBits-1:0] fetch_word_q;
   logic fetch_issue;
@@ -355,7 +371,10 @@ module tme_regs
       SelDoneInfo: read_value = {done_marked_q, done_tag_q};
       SelRejectInfo: read_value = {12'b0, reject_reason_q, reject_tag_q};
       SelAbortInfo: read_value = {15'b0, abort_stopped_q, abort_tag_q};
-      SelStage: read_value = job_word(stage_q, 5'(word - WordStage));
+      SelStage: begin
+        read_value = job_word(stage_q, 5'(word - WordStage));
+        if (word == WordStageFme) read_value[1] = stage_metric_high_q;
+      end
       SelShadow: read_value = running_q ? job_word(job_q, 5'(word - WordShadow)) : '0;
       SelLambda: read_value = (word < WordLambda + 10'(NumQp)) ? 32'(lambda_q[word[5:0]]) : '0;
       default: read_value = '0;
@@ -438,12 +457,14 @@ module tme_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
+      stage_metric_high_q <= 1'b0;
       int_enable_q <= '0;
       lambda_q <= '0;
       word_written_q <= '0;
     end else begin
       if (access_write && sel_q == SelStage) begin
         stage_q <= job_write(stage_q, index_q[4:0], apb_req_i.pwdata);
+        if (index_q == 8'(WordStageFme - WordStage)) stage_metric_high_q <= apb_req_i.pwdata[1];
       end
       int_enable_q <= int_enable_d;
       if (table_write && tables_open_q && sel_q == SelLambda) begin
@@ -511,11 +532,16 @@ module tme_regs
   );
 
   // Job queue
-  tme_regs_queue u_queue (
+  assign queue_entry.metric_high = stage_metric_high_q;
+  assign queue_entry.job = stage_q;
+
+  tme_regs_queue #(
+      .entry_t(queued_t)
+  ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (queue_push),
-      .entry_i(stage_q),
+      .entry_i(queue_entry),
       .pop_i  (decide),
       .valid_o(queue_valid),
       .head_o (queue_head),
@@ -528,6 +554,7 @@ module tme_regs
     if (!rst_ni) begin
       val_state_q <= ValIdle;
       cand_q <= '0;
+      cand_metric_high_q <= 1'b0;
       cand_program_q <= '0;
       fetch_word_q <= '0;
       read_pending_q <= 1'b0;
@@ -552,7 +579,8 @@ module tme_regs
       case (val_state_q)
         ValIdle: begin
           if (queue_valid) begin
-            cand_q <= job_derive(queue_head);
+            cand_q <= job_derive(queue_head.job);
+            cand_metric_high_q <= queue_head.metric_high;
             fetch_word_q <= '0;
             val_state_q <= ValFetch;
           end
@@ -585,6 +613,7 @@ module tme_regs
       .rst_ni   (rst_ni),
       .valid_i  (check_valid),
       .job_i    (cand_q),
+      .metric_i ({cand_metric_high_q, cand_q.metric_sad}),
       .program_i(cand_program_q),
       .valid_o  (check_done),
       .reason_o (check_reason)

@@ -4,13 +4,14 @@ module tme_regs_check
 #(
     parameter tme_cfg_t Cfg = TmeCfgSmall
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     valid_i,
-    input  job_t     job_i,
-    input  program_t program_i,
-    output logic     valid_o,
-    output reject_e  reason_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           valid_i,
+    input  job_t           job_i,
+    input  logic     [1:0] metric_i,
+    input  program_t       program_i,
+    output logic           valid_o,
+    output reject_e        reason_o
 );
 
   localparam logic [12:0] MaxW = 13'(MaxWidth);
@@ -20,12 +21,14 @@ module tme_regs_check
   localparam logic [1:0] BuildLanes = 2'(Cfg.Lanes);
   localparam int unsigned AlignBits = 6;
 
-  // Reasons 1 to 9 in code order, bit 0 unused
-  logic [9:0] fail_q;
+  localparam int unsigned LastReason = 32'(RejMetric);
+
+  // Reasons in code order, bit 0 unused
+  logic [LastReason:0] fail_q;
   logic [StepsPerProgram-1:0] step_bad_q;
   logic [StepsPerProgram-1:0] step_last_q;
   logic stage1_q;
-  logic [9:0] fail;
+  logic [LastReason:0] fail;
   logic [StepsPerProgram-1:0] step_bad;
   logic [StepsPerProgram-1:0] step_last;
   logic [1:0] ref_used;
@@ -68,6 +71,7 @@ module tme_regs_check
     fail[RejBudget] = job_i.budget == '0;
     fail[RejFeature] = (job_i.amp && !Cfg.Amp) || (job_i.bi && !Cfg.Bi) ||
         (job_i.bi && job_i.num_refs < 2'd2);
+    fail[RejMetric] = metric_i > MetricSad;
   end
 
   // Fields that validation does not look at
@@ -112,7 +116,7 @@ module tme_regs_check
   end
 
   // Stage 2: program rule and first failing code
-  logic [9:0] fail_all;
+  logic [LastReason:0] fail_all;
   logic program_bad;
   logic seen_last;
   reject_e reason;
@@ -130,7 +134,7 @@ module tme_regs_check
     fail_all[RejProgram] = program_bad;
 
     reason = RejNone;
-    for (int code = 9; code >= 1; code--) begin
+    for (int code = LastReason; code >= 1; code--) begin
       if (fail_all[code]) reason = reject_e'(code);
     end
   end

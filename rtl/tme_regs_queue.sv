@@ -11,15 +11,15 @@ module tme_regs_queue
     parameter  int unsigned Depth     = QueueDepth,
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 push_i,
-    input  entry_t               entry_i,
-    input  logic                 pop_i,
-    output logic                 valid_o,
-    output entry_t               head_o,
-    output logic [CountBits-1:0] count_o,
-    output logic                 full_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   push_i,
+    input  entry_t                 entry_i,
+    input  logic                   pop_i,
+    output logic                   valid_o,
+    output entry_t                 head_o,
+    output logic   [CountBits-1:0] count_o,
+    output logic                   full_o
 );
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;

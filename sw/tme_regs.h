@@ -32,6 +32,7 @@
 #define TME_FOUT_BASE 0x078u
 #define TME_FOUT_STRIDE 0x07Cu
 #define TME_TSCALE 0x080u
+#define TME_JOB_FME 0x084u
 
 /* Running job's copy of a staging register, zero when idle */
 #define TME_SHADOW(stage_offset) ((stage_offset) + 0x080u)
@@ -105,6 +106,7 @@
 #define TME_REJECT_BUDGET 7u
 #define TME_REJECT_PROGRAM 8u
 #define TME_REJECT_FEATURE 9u
+#define TME_REJECT_METRIC 10u
 
 /* ABORT_INFO */
 #define TME_ABORT_INFO_TAG_MASK 0x0000FFFFu
@@ -144,6 +146,14 @@
 #define TME_TSCALE_L0_SHIFT 0
 #define TME_TSCALE_L1_MASK 0xFFFF0000u
 #define TME_TSCALE_L1_SHIFT 16
+
+/* JOB_FME, deciding metric and residual clip in 8-bit units (0 for no clip) */
+#define TME_JOB_METRIC_MASK 0x00000003u
+#define TME_JOB_METRIC_SHIFT 0
+#define TME_JOB_METRIC_SATD 0u
+#define TME_JOB_METRIC_SAD 1u
+#define TME_JOB_CLIP_MASK 0x0000FF00u
+#define TME_JOB_CLIP_SHIFT 8
 
 /* Bases and strides must be multiples of this many bytes */
 #define TME_ALIGN_BYTES 64u

@@ -30,7 +30,7 @@ module tb_regs #(
   localparam logic [11:0] RegShadow = 12'h0C0;
   localparam logic [11:0] RegLambda = 12'h200;
   localparam logic [11:0] RegStep = 12'h400;
-  localparam int StageWords = 17;
+  localparam int StageWords = 18;
 
   // Readable bits of each staging word
   localparam logic [31:0] StageMask[StageWords] = '{
@@ -50,7 +50,8 @@ module tb_regs #(
       '1,
       '1,
       '1,
-      '1
+      '1,
+      32'h0000_FF03
   };
 
   localparam int IntDone = 0;
@@ -209,6 +210,8 @@ module tb_regs #(
     int range_x;
     int range_y;
     int budget;
+    int metric;
+    int clip;
     longint base[6];
     longint stride[6];
   } job_ref_t;
@@ -229,6 +232,8 @@ module tb_regs #(
     j.range_x = words[2] & 32'hFF;
     j.range_y = (words[2] >> 16) & 32'hFF;
     j.budget = words[3] & 32'hF_FFFF;
+    j.metric = words[17] & 3;
+    j.clip = (words[17] >> 8) & 32'hFF;
     for (int k = 0; k < 6; k++) begin
       j.base[k]   = words[4+2*k];
       j.stride[k] = words[5+2*k];
@@ -305,6 +310,7 @@ module tb_regs #(
     if (!found_last) return 8;
 
     if ((j.amp && !HasAmp) || (j.bi && !HasBi) || (j.bi && j.refs < 2)) return 9;
+    if (j.metric > 1) return 10;
     return 0;
   endfunction
 
@@ -324,6 +330,8 @@ module tb_regs #(
       words[5+2*k] = 32'h0000_1000 + 64 * $urandom_range(0, 100);
     end
     words[16] = $urandom();
+    words[17] = $urandom();
+    words[17][1] = 1'b0;
   endfunction
 
   task automatic write_stage(input logic [31:0] words[StageWords]);
@@ -365,6 +373,13 @@ module tb_regs #(
     check(
         job.range_x == 8'(j.range_x) && job.range_y == 8'(j.range_y) && job.budget == 20'(j.budget),
         "job range or budget");
+    check(job.metric_sad == j.metric[0] && job.satd_clip == 8'(j.clip), $sformatf(
+          "job metric %0d clip %0d, written %0d and %0d",
+          job.metric_sad,
+          job.satd_clip,
+          j.metric,
+          j.clip
+          ));
     check(
         job.src_base == words[4] && job.src_stride == words[5] && job.ref_base[0] == words[6] &&
               job.ref_stride[0] == words[7] && job.ref_base[1] == words[8] &&
@@ -454,9 +469,9 @@ module tb_regs #(
     logic [11:0] unmapped[] = '{
         12'h028,
         12'h03C,
-        12'h084,
+        12'h088,
         12'h0BC,
-        12'h104,
+        12'h108,
         12'h1FC,
         12'h2D0,
         12'h3FC,
@@ -538,7 +553,7 @@ module tb_regs #(
       push_and_judge(words, 0, 1'b1);
     end
 
-    for (int rule = 1; rule <= 9; rule++) begin
+    for (int rule = 1; rule <= 10; rule++) begin
       for (int variant = 0; variant < 8; variant++) begin
         valid_job(base, tag++, 0);
         base[0] = {3'b0, 13'd512, 3'b0, 13'd512};
@@ -637,6 +652,17 @@ module tb_regs #(
               end
             endcase
           end
+          10: begin
+            words[17][1:0] = 2'(2 + variant % 2);
+            if (variant >= 6) words[17][1:0] = 2'(variant % 2);
+            if (variant == 6) expected = 0;
+            if (variant == 7) expected = 0;
+            // Reason 9 comes first
+            if (variant == 5) begin
+              words[1][6] = 1'b1;
+              expected = 9;
+            end
+          end
           default: begin
             case (variant % 3)
               0: words[1][5] = 1'b1;
@@ -728,7 +754,7 @@ module tb_regs #(
       valid_job(words, 1000 + n, prog);
       for (int k = 0; k < 4; k++) begin
         int field;
-        field = $urandom_range(0, 16);
+        field = $urandom_range(0, StageWords - 1);
         case ($urandom_range(
             0, 5
         ))
