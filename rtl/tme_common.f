@@ -13,8 +13,12 @@ rtl/tme_win_ring.sv
 rtl/tme_win_src.sv
 rtl/tme_win_strips.sv
 rtl/tme_win_read.sv
+rtl/tme_win_lane.sv
 rtl/tme_win.sv
+rtl/tme_hv_pkg.sv
+rtl/tme_hv_addr.sv
 rtl/tme_hv_array.sv
+rtl/tme_hv_cmd.sv
 rtl/tme_hv_hring.sv
 rtl/tme_hv_intake.sv
 rtl/tme_hv_src.sv

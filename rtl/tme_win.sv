@@ -57,7 +57,6 @@ module tme_win
   localparam int unsigned FmeSlots = Cfg.FmeRate / 64;
   localparam int unsigned SlotBits = $clog2(Cfg.FullSlots);
   localparam int unsigned RowBits = $clog2(full_rows(Cfg));
-  localparam int unsigned BankRowBits = $clog2((full_rows(Cfg) + FmeSlots - 1) / FmeSlots);
   localparam int unsigned SrcReaders = Lanes * FmeSlots;
   localparam int unsigned StreamSource = 0;
   localparam int unsigned StreamField = 3;
@@ -302,127 +301,51 @@ module tme_win
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     localparam int unsigned Stream = 1 + lane;
 
-    logic alloc_ready;
-    logic alloc;
-    logic [5:0] alloc_strip;
-    logic [5:0] alloc_ctu_y;
-    logic [SlotBits-1:0] alloc_slot;
-    logic [$clog2(Cfg.HSlots)-1:0] h_slot;
-    logic [Cfg.FullSlots-1:0] slot_ready;
-    logic [Cfg.FullSlots-1:0][5:0] slot_strip;
-    logic [Cfg.FullSlots-1:0][5:0] slot_ctu_y;
-    logic [Cfg.FullSlots-1:0][FmeSlots-1:0] ram_en;
-    logic [Cfg.FullSlots-1:0][FmeSlots-1:0][BankRowBits-1:0] ram_row;
-    logic [Cfg.FullSlots-1:0][FmeSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] ram_data;
-    logic landed;
-    logic err;
-    logic refine_ok;
-    logic refine_bad;
-
-    tme_win_strips #(
+    tme_win_lane #(
         .Cfg(Cfg)
-    ) u_strips (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .start_i      (job_start_i),
-        .stop_i       (stop),
-        .enable_i     (lane_enabled[lane]),
-        .width_i      (job_i.width),
-        .height_i     (job_i.height),
-        .bit10_i      (job_i.bit10),
-        .ctu_cols_i   (job_i.ctu_cols),
-        .ctu_rows_i   (job_i.ctu_rows),
-        .base_i       (job_i.ref_base[lane]),
-        .stride_i     (job_i.ref_stride[lane]),
-        .alloc_ready_i(alloc_ready),
-        .alloc_o      (alloc),
-        .alloc_strip_o(alloc_strip),
-        .alloc_ctu_y_o(alloc_ctu_y),
-        .alloc_slot_i (alloc_slot),
-        .req_valid_o  (rd_req_valid_o[Stream]),
-        .req_ready_i  (rd_req_ready_i[Stream]),
-        .req_o        (rd_req_o[Stream]),
-        .done_o       (strips_done[lane])
-    );
-
-    tme_win_ring #(
-        .Cfg(Cfg)
-    ) u_ring (
+    ) u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .job_start_i    (job_start_i),
+        .stop_i         (stop),
+        .enable_i       (lane_enabled[lane]),
         .width_i        (job_i.width),
+        .height_i       (job_i.height),
         .bit10_i        (job_i.bit10),
         .ctu_cols_i     (job_i.ctu_cols),
-        .alloc_ready_o  (alloc_ready),
-        .alloc_i        (alloc),
-        .alloc_strip_i  (alloc_strip),
-        .alloc_ctu_y_i  (alloc_ctu_y),
-        .alloc_slot_o   (alloc_slot),
+        .ctu_rows_i     (job_i.ctu_rows),
+        .base_i         (job_i.ref_base[lane]),
+        .stride_i       (job_i.ref_stride[lane]),
+        .req_valid_o    (rd_req_valid_o[Stream]),
+        .req_ready_i    (rd_req_ready_i[Stream]),
+        .req_o          (rd_req_o[Stream]),
+        .strips_done_o  (strips_done[lane]),
+        .beat_valid_i   (beat_valid_q[Stream]),
+        .beat_i         (beat_q),
+        .beat_h_slot_o  (lane_h_slot[lane]),
+        .beat_strip_o   (lane_strip[lane]),
+        .beat_ctu_y_o   (lane_ctu_y[lane]),
         .search_done_i  (search_done_i),
         .window_done_i  (window_done_i),
         .done_ctu_x_i   (done_x_q),
         .done_ctu_y_i   (done_y_q),
         .window_ctu_x_i (window_x_q),
         .window_ctu_y_i (window_y_q),
-        .beat_valid_i   (beat_valid_q[Stream]),
-        .beat_slot_i    (beat_q.tag[SlotBits-1:0]),
-        .beat_row_i     (beat_q.tag[SlotBits+:RowBits]),
-        .beat_last_row_i(beat_q.tag[SlotBits+RowBits]),
-        .beat_index_i   (beat_q.beat[1:0]),
-        .beat_end_i     (beat_q.last),
-        .beat_err_i     (beat_q.err),
-        .beat_data_i    (beat_q.data),
-        .beat_h_slot_o  (h_slot),
-        .beat_strip_o   (lane_strip[lane]),
-        .beat_ctu_y_o   (lane_ctu_y[lane]),
         .search_ctu_x_i (token_x_q),
         .search_ctu_y_i (token_y_q),
-        .search_landed_o(landed),
-        .search_err_o   (err),
+        .search_landed_o(search_landed[lane]),
+        .search_err_o   (search_err[lane]),
         .refine_ctu_x_i (mark_x_q),
         .refine_ctu_y_i (mark_y_q),
-        .refine_landed_o(refine_ok),
-        .refine_err_o   (refine_bad),
-        .slot_ready_o   (slot_ready),
-        .slot_strip_o   (slot_strip),
-        .slot_ctu_y_o   (slot_ctu_y),
-        .rd_en_i        (ram_en),
-        .rd_row_i       (ram_row),
-        .rd_data_o      (ram_data)
+        .refine_landed_o(refine_landed[lane]),
+        .refine_err_o   (refine_err[lane]),
+        .ref_en_i       (fme_ref_en_i[lane]),
+        .ref_x_i        (fme_ref_x_i[lane]),
+        .ref_y_i        (fme_ref_y_i[lane]),
+        .ref_ctu_y_i    (fme_ctu_y_i[lane]),
+        .ref_gnt_o      (fme_ref_gnt_o[lane]),
+        .ref_data_o     (fme_ref_data_o[lane])
     );
-
-    tme_win_read #(
-        .Cfg       (Cfg),
-        .Requesters(FmeSlots)
-    ) u_read (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .width_i     (job_i.width),
-        .height_i    (job_i.height),
-        .ctu_y_i     (fme_ctu_y_i[lane]),
-        .slot_ready_i(slot_ready),
-        .slot_strip_i(slot_strip),
-        .slot_ctu_y_i(slot_ctu_y),
-        .ram_en_o    (ram_en),
-        .ram_row_o   (ram_row),
-        .ram_data_i  (ram_data),
-        .en_i        (fme_ref_en_i[lane]),
-        .x_i         (fme_ref_x_i[lane]),
-        .y_i         (fme_ref_y_i[lane]),
-        .gnt_o       (fme_ref_gnt_o[lane]),
-        .data_o      (fme_ref_data_o[lane])
-    );
-
-    always_comb begin
-      lane_h_slot[lane] = '0;
-      lane_h_slot[lane][$bits(h_slot)-1:0] = h_slot;
-    end
-    assign search_landed[lane] = landed || !lane_enabled[lane];
-    assign search_err[lane] = err && lane_enabled[lane];
-    assign refine_landed[lane] = refine_ok || !lane_enabled[lane];
-    assign refine_err[lane] = refine_bad && lane_enabled[lane];
-
   end
 
   // Streams without a lane in this build stay quiet
