@@ -446,10 +446,52 @@ g + 2 starts when the quarter step of group g - 1 frees its buffer.
 Final predictions
 ~~~~~~~~~~~~~~~~~
 
-In builds with bi-prediction, each 2Nx2N group runs a third pass of one
-position, its final MV, one group late, and streams the prediction to tme_bi.
-The pass takes 256 / S = 64 cycles per CTU in the large build. tme_bi is not
-built in this revision, and the pass is not issued.
+In the large build, a job with the bi-prediction flag gives each 2Nx2N group
+(D 64, and Qk 32, Qk 16 and Qk 8 of every quarter) a third pass of one
+position, its final MV, and the lane streams the predictions to tme_bi. With
+refinement the pass starts when the group's quarter step is done, and without
+it as soon as the group's patches are loaded, with the final MV at 4 times the
+integer best. Only the 2Nx2N groups are then loaded. The 13 groups hold 256
+regions, so the pass is 64 slot cycles per CTU.
+
+The pass takes the 14-bit intermediate samples off the slots after the
+vertical filter, ahead of the rounding and the SATD, and writes them with the
+source block into a FIFO of four beats. The slot pipeline cannot stop, so a
+pass cycle is issued only against a free place in the FIFO, and it takes the
+slots for that cycle ahead of the running step, which simply resumes in the
+next cycle. A quarter step does not start while a pass is still waiting to be
+issued, and a group's patch buffer is freed only after its pass. With an
+always-ready tme_bi the pass adds 44 cycles to a CTU (2,871 instead of 2,827),
+and a deeper FIFO gains nothing.
+
+.. list-table:: Final-prediction stream, one per lane
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - bi_valid_o, bi_ready_i
+     - out, in
+     - A beat of four blocks is offered and taken. The beat is held unchanged
+       while ready is low
+   * - bi_o[4]
+     - out
+     - ``bi_block_t`` per slot: valid, entry (0 to 84), first and last block
+       of the entry, final MV, MVD length against the unit's MVP (both
+       components), 64 intermediate samples and 64 source samples in raster
+       order
+   * - bi_lambda_o
+     - out
+     - Lambda of the CTU, stable while bi_valid_o is high
+
+The beats come in bi-prediction entry order, entry 0 (D's 64x64) and then for
+each quarter its 32x32, its four 16x16 CUs and its sixteen 8x8 CUs in
+z-order, and the blocks of an entry in raster order. A beat is therefore four
+consecutive blocks of one large PU, or one 16x16 PU, or four 8x8 PUs, and a
+CTU is 64 beats. The lane offers the CTU to tme_out only after its last beat
+has been taken. An abort or a job start empties the FIFO, and results still in
+the slots are dropped for the next 15 cycles. The small build has no pass, and
+its stream stays idle.
 
 Cycles per CTU
 ~~~~~~~~~~~~~~
@@ -471,6 +513,12 @@ to the offer to tme_out:
    * - Refinement on
      - 2,827
      - 9,375
+   * - Refinement and bi-prediction on
+     - 2,871
+     - none
+   * - Refinement off, bi-prediction on
+     - 1,239
+     - none
    * - Refinement off (copy only)
      - 341
      - 173
@@ -478,7 +526,8 @@ to the offer to tme_out:
      - 3,137
      - 12,549
 
-The cycles depend only on the build and the job's refinement flag, never on
+The cycles depend only on the build and the job's refinement and
+bi-prediction flags (with an always-ready tme_bi), never on
 the content, the chosen splits or the AMP flag, because a region that a split
 leaves idle or that clamping shortens still takes its 16 load cycles. The two
 lanes of the large build therefore finish every CTU in the same cycle. A loader
@@ -535,6 +584,9 @@ Ports
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
      - 8 source samples of the CTU from (x, y), a cycle after the grant
+   * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
+     - out, in, out, out
+     - Final-prediction stream to tme_bi
    * - ctu_y_o, src_buffer_o
      - out
      - CTU row of the refined CTU and its source buffer, which alternates per

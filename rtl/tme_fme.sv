@@ -5,7 +5,9 @@
 // The PUs are then refined in 22 fixed groups: a loader per slot fills the patch buffers, and the
 // slots run each group's half step, then the next group's half step, then the first group's
 // quarter step, so a half-sample winner is always settled before its quarter step starts. The
-// winners overwrite the copied results, and the CTU is offered to tme_out.
+// winners overwrite the copied results. For a bi-prediction job each 2Nx2N group then runs once
+// more at its final MVs and streams its predictions to tme_bi, and the CTU is offered to tme_out
+// once the last beat is taken.
 module tme_fme
   import tme_pkg::*;
   import tme_fme_pkg::*;
@@ -53,6 +55,11 @@ module tme_fme
     output pu_result_t                   res_o,
     input  logic                         res_release_i,
 
+    output logic                       bi_valid_o,
+    input  logic                       bi_ready_i,
+    output bi_block_t [     Slots-1:0] bi_o,
+    output logic      [LambdaBits-1:0] bi_lambda_o,
+
     output logic [5:0] ctu_y_o,
     output logic       src_buffer_o,
 
@@ -71,6 +78,8 @@ module tme_fme
   localparam int unsigned FlagBits = $clog2(PusLane);
   localparam int unsigned MarkDepth = 8;
   localparam int unsigned LastGroup = Groups - 1;
+  localparam int unsigned FlushCycles = 15;
+  localparam int unsigned BiDepth = 4;
 
   typedef enum logic [1:0] {
     FmeIdle,
@@ -80,6 +89,7 @@ module tme_fme
 
   typedef struct packed {
     logic       active;
+    logic       predict;
     logic       set;
     logic       quarter_step;
     logic       first_pos;
@@ -89,9 +99,12 @@ module tme_fme
   } cycle_tag_t;
 
   typedef struct packed {
-    logic       valid;
-    logic [3:0] gp;
-    qmv_t       mv;
+    logic                   valid;
+    logic [3:0]             gp;
+    qmv_t                   mv;
+    logic [BiEntryBits-1:0] entry;
+    logic                   first;
+    logic                   last;
   } slot_tag_t;
 
   typedef struct packed {
@@ -118,6 +131,10 @@ module tme_fme
     return buffer;
   endfunction
 
+  function automatic logic group_final(logic [4:0] n);
+    return !is_split(group_kind(group_id(n)));
+  endfunction
+
   function automatic logic [TableAddrBits-1:0] table_addr(group_id_t id, logic [3:0] cu);
     return TableAddrBits'({id.quarter, id.sub, cu});
   endfunction
@@ -129,9 +146,24 @@ module tme_fme
   ctu_token_t tok_q;
   search_info_t info_q;
   logic refine_q;
+  logic bi_q;
   logic accept;
+  logic stream_done_q;
+  logic taken_all;
 
   assign stop = abort_i || job_start_i;
+
+  // Results still in the slots after a stop are dropped
+  logic [$clog2(FlushCycles+1)-1:0] flush_q;
+  logic flushing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= '0;
+    else if (stop) flush_q <= ($clog2(FlushCycles + 1))'(FlushCycles);
+    else if (flush_q != '0) flush_q <= flush_q - 1'b1;
+  end
+
+  assign flushing = stop || flush_q != '0;
 
   // Marks, flushed between jobs
   logic mark_in_ready;
@@ -190,6 +222,8 @@ module tme_fme
       tok_q <= '0;
       info_q <= '0;
       refine_q <= 1'b0;
+      bi_q <= 1'b0;
+      stream_done_q <= 1'b0;
       copy_addr_q <= '0;
       copy_valid_q <= 1'b0;
       copy_last_q <= 1'b0;
@@ -229,6 +263,8 @@ module tme_fme
               tok_q <= tok_i;
               info_q <= info_i;
               refine_q <= job_i.refine;
+              bi_q <= Cfg.Bi && job_i.bi;
+              stream_done_q <= !(Cfg.Bi && job_i.bi);
               copy_addr_q <= '0;
               copy_done_q <= 1'b0;
               refine_done_q <= !job_i.refine;
@@ -241,7 +277,8 @@ module tme_fme
               copy_done_q  <= 1'b1;
             end
             if (refine_done) refine_done_q <= 1'b1;
-            if (copy_done_q && refine_done_q) state_q <= FmeOffer;
+            if (taken_all) stream_done_q <= 1'b1;
+            if (copy_done_q && refine_done_q && stream_done_q) state_q <= FmeOffer;
           end
           FmeOffer: begin
             out_valid_o <= 1'b1;
@@ -385,7 +422,7 @@ module tme_fme
     table_wr_en   = 1'b0;
     table_wr_addr = table_addr(walk_id, walk_cu_q);
     table_wr_data = '{split: 3'd0, mv0: copy_mv, mv1: '0};
-    if (copy_valid_q && refine_q) begin
+    if (copy_valid_q && (refine_q || bi_q)) begin
       if (walk_shape_q == 4'd0) begin
         table_wr_en = 1'b1;
       end else if (walk_level_q != 2'd2 && walk_shape_q == 4'(Shapes - 1)) begin
@@ -410,8 +447,9 @@ module tme_fme
       .rd_data_o(table_rd_data)
   );
 
-  // Group buffers: fill the context, load the patches, run, write out, free
+  // Group buffers: fill the context, load the patches, run, write out, predict, free
   logic refining;
+  logic working;
   logic [2:0] buffer_free_q;
   logic [2:0] buffer_loaded_q;
   group_ctx_t [2:0] ctx_q;
@@ -436,6 +474,7 @@ module tme_fme
   logic [1:0] free_buffer;
 
   assign refining = state_q == FmeRun && refine_q;
+  assign working  = state_q == FmeRun && (refine_q || bi_q);
 
   // A group's words are written once the copy has passed its last CU
   logic fill_known;
@@ -476,8 +515,13 @@ module tme_fme
       if (free_pulse) buffer_free_q[free_buffer] <= 1'b1;
       case (fill_state_q)
         FillIdle: begin
-          if (refining && fill_group_q <= 5'(LastGroup) && buffer_free_q[fill_buffer] &&
-              fill_known) begin
+          // Without refinement only the 2Nx2N groups are loaded, for their final pass
+          if (working && fill_group_q <= 5'(LastGroup) && !refine_q && !group_final(
+                  fill_group_q
+              )) begin
+            fill_group_q <= fill_group_q + 1'b1;
+          end else if (working && fill_group_q <= 5'(LastGroup) && buffer_free_q[fill_buffer] &&
+                       fill_known) begin
             fill_state_q <= FillRead;
             fill_cu_q <= '0;
             buffer_free_q[fill_buffer] <= 1'b0;
@@ -500,6 +544,14 @@ module tme_fme
       endcase
     end
   end
+
+  // Final pass of a 2Nx2N group, which takes its slot cycles ahead of the running step
+  logic final_busy;
+  logic final_issue;
+  logic final_done;
+  logic [PatchAddrBits-1:0] final_addr;
+  logic [Slots-1:0][5:0] final_offset;
+  tag_t [Slots-1:0] final_tag;
 
   // Issue sequence: H0 H1 Q0 H2 Q1 .. H21 Q20 Q21
   typedef enum logic [1:0] {
@@ -531,7 +583,9 @@ module tme_fme
   assign next_quarter = (step_quarter_q || half_next_q == 5'd1) ? half_next_q > 5'(LastGroup) :
       1'b1;
   assign next_group = next_quarter ? quarter_next_q : half_next_q;
-  assign next_ready = next_quarter || (buffer_loaded_q[group_buffer(
+  // A quarter step waits until the final pass before it is issued, so the final MVs of a group
+  // are never overtaken by the next winners
+  assign next_ready = next_quarter ? !final_busy : (buffer_loaded_q[group_buffer(
       next_group
   )] && buffer_id_q[group_buffer(
       next_group
@@ -579,13 +633,15 @@ module tme_fme
           time_q <= '0;
         end
         IssueRun: begin
-          if (time_q == step_times - 1'b1) begin
-            time_q <= '0;
-            pos_q  <= pos_q + 1'b1;
-          end else begin
-            time_q <= time_q + 1'b1;
+          if (!final_issue) begin
+            if (time_q == step_times - 1'b1) begin
+              time_q <= '0;
+              pos_q  <= pos_q + 1'b1;
+            end else begin
+              time_q <= time_q + 1'b1;
+            end
+            if (step_last) issue_state_q <= IssueIdle;
           end
-          if (step_last) issue_state_q <= IssueIdle;
         end
         default: issue_state_q <= IssueIdle;
       endcase
@@ -597,7 +653,7 @@ module tme_fme
   group_ctx_t step_ctx;
   logic [5:0] step_offset;
 
-  assign issue_active = issue_state_q == IssueRun;
+  assign issue_active = issue_state_q == IssueRun && !final_issue;
   assign step_ctx = ctx_q[step_buffer_q];
   assign step_offset = position_step(step_quarter_q, pos_q);
 
@@ -636,25 +692,37 @@ module tme_fme
           off_x += center_q[issue_region[slot].gp].x - base_x;
           off_y += center_q[issue_region[slot].gp].y - base_y;
         end
-        slot_valid_q[slot] <= issue_active && issue_region[slot].valid && !stop;
-        slot_addr_q[slot] <= PatchAddrBits'(32'(step_buffer_q) * PerBuffer + 32'(time_q));
-        slot_offset_q[slot] <= {off_y[2:0], off_x[2:0]};
-        slot_mask_q[slot] <= issue_region[slot].mask;
-        slot_quad_q[slot] <= issue_region[slot].quad;
-        slot_tag_q[slot].slot <= '{
-            valid: issue_region[slot].valid,
-            gp: issue_region[slot].gp,
-            mv: '{x: base_x + off_x, y: base_y + off_y}
-        };
-        slot_tag_q[slot].cycle <= '{
-            active: issue_active && !stop,
-            set: step_set_q,
-            quarter_step: step_quarter_q,
-            first_pos: !step_quarter_q && pos_q == 4'd0,
-            last_of_pos: time_q == step_times - 1'b1,
-            last_of_step: step_last,
-            unit: (step_id_q.quarter == 3'd4) ? 3'd0 : step_id_q.quarter + 1'b1
-        };
+        slot_valid_q[slot] <= (final_issue || (issue_active && issue_region[slot].valid)) && !stop;
+        if (final_issue) begin
+          slot_addr_q[slot] <= final_addr;
+          slot_offset_q[slot] <= final_offset[slot];
+          slot_mask_q[slot] <= '1;
+          slot_quad_q[slot] <= 1'b0;
+          slot_tag_q[slot] <= final_tag[slot];
+        end else begin
+          slot_addr_q[slot] <= PatchAddrBits'(32'(step_buffer_q) * PerBuffer + 32'(time_q));
+          slot_offset_q[slot] <= {off_y[2:0], off_x[2:0]};
+          slot_mask_q[slot] <= issue_region[slot].mask;
+          slot_quad_q[slot] <= issue_region[slot].quad;
+          slot_tag_q[slot].slot <= '{
+              valid: issue_region[slot].valid,
+              gp: issue_region[slot].gp,
+              mv: '{x: base_x + off_x, y: base_y + off_y},
+              entry: '0,
+              first: 1'b0,
+              last: 1'b0
+          };
+          slot_tag_q[slot].cycle <= '{
+              active: issue_active && !stop,
+              predict: 1'b0,
+              set: step_set_q,
+              quarter_step: step_quarter_q,
+              first_pos: !step_quarter_q && pos_q == 4'd0,
+              last_of_pos: time_q == step_times - 1'b1,
+              last_of_step: step_last,
+              unit: (step_id_q.quarter == 3'd4) ? 3'd0 : step_id_q.quarter + 1'b1
+          };
+        end
       end
     end
   end
@@ -674,6 +742,10 @@ module tme_fme
   logic [Slots-1:0][17:0] result_sad;
   tag_t [Slots-1:0] result_tag;
   slot_tag_t [Slots-1:0] result_slot;
+  logic [Slots-1:0] tap_valid;
+  logic [Slots-1:0][BlockSide*BlockSide-1:0][PredBits-1:0] tap_pred;
+  logic [Slots-1:0][BlockSide*BlockSide-1:0][Bits-1:0] tap_src;
+  tag_t [Slots-1:0] tap_tag;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     logic wr_en;
@@ -718,23 +790,27 @@ module tme_fme
         .tag_t(tag_t),
         .Depth(PatchDepth)
     ) u_slot (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .bit10_i  (job_i.bit10),
-        .clip_i   (job_i.satd_clip),
-        .wr_en_i  (wr_en),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(wr_data),
-        .valid_i  (slot_valid_q[slot]),
-        .addr_i   (slot_addr_q[slot]),
-        .offset_i (slot_offset_q[slot]),
-        .mask_i   (slot_mask_q[slot]),
-        .quad_i   (slot_quad_q[slot]),
-        .tag_i    (slot_tag_q[slot]),
-        .valid_o  (result_valid[slot]),
-        .satd_o   (result_satd[slot]),
-        .sad_o    (result_sad[slot]),
-        .tag_o    (result_tag[slot])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .bit10_i      (job_i.bit10),
+        .clip_i       (job_i.satd_clip),
+        .wr_en_i      (wr_en),
+        .wr_addr_i    (wr_addr),
+        .wr_data_i    (wr_data),
+        .valid_i      (slot_valid_q[slot]),
+        .addr_i       (slot_addr_q[slot]),
+        .offset_i     (slot_offset_q[slot]),
+        .mask_i       (slot_mask_q[slot]),
+        .quad_i       (slot_quad_q[slot]),
+        .tag_i        (slot_tag_q[slot]),
+        .valid_o      (result_valid[slot]),
+        .satd_o       (result_satd[slot]),
+        .sad_o        (result_sad[slot]),
+        .tag_o        (result_tag[slot]),
+        .inter_valid_o(tap_valid[slot]),
+        .inter_o      (tap_pred[slot]),
+        .inter_src_o  (tap_src[slot]),
+        .inter_tag_o  (tap_tag[slot])
     );
 
     always_comb begin
@@ -755,7 +831,7 @@ module tme_fme
   ) u_track (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (stop),
+      .clear_i     (flushing),
       .bit10_i     (job_i.bit10),
       .metric_sad_i(job_i.metric_sad),
       .range_x_i   (job_i.range_x),
@@ -799,10 +875,15 @@ module tme_fme
     refined_index = lane_index(Cfg, write_id, cu, pu, ctx_q[write_buffer][cu].split);
   end
 
+  // A group's buffer is freed after its last winner is written and its final pass is issued
+  logic write_last;
+  logic free_wait_q;
+  logic write_free;
+
   assign refined_wr_en = writing_q;
-  assign free_pulse = writing_q && write_gp_q == group_pus(group_kind(write_id)) - 1'b1;
-  assign free_buffer = write_buffer;
-  assign refine_done = free_pulse && out_group_q == 5'(LastGroup);
+  assign write_last = writing_q && write_gp_q == group_pus(group_kind(write_id)) - 1'b1;
+  assign write_free = (write_last || free_wait_q) && !final_busy;
+  assign refine_done = write_free && out_group_q == 5'(LastGroup);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -810,9 +891,11 @@ module tme_fme
       writing_q <= 1'b0;
       write_gp_q <= '0;
       write_best_q <= '0;
+      free_wait_q <= 1'b0;
     end else if (stop || !refining) begin
       out_group_q <= '0;
       writing_q   <= 1'b0;
+      free_wait_q <= 1'b0;
     end else begin
       if (step_done) begin
         writing_q <= 1'b1;
@@ -820,13 +903,123 @@ module tme_fme
         write_best_q <= best[step_set];
       end else if (writing_q) begin
         write_gp_q <= write_gp_q + 1'b1;
-        if (free_pulse) begin
-          writing_q   <= 1'b0;
-          out_group_q <= out_group_q + 1'b1;
-        end
+        if (write_last) writing_q <= 1'b0;
+      end
+      if (write_last && final_busy) free_wait_q <= 1'b1;
+      if (write_free) begin
+        free_wait_q <= 1'b0;
+        out_group_q <= out_group_q + 1'b1;
       end
     end
   end
+
+  // Final MVs of a 2Nx2N group: its winners with refinement, else four times the integer MVs
+  // once its patches are in. The slot offset is the final MV less the patch's integer MV.
+  logic final_start;
+  group_id_t final_id;
+  logic [1:0] final_buffer;
+  group_ctx_t final_ctx;
+  qmv_t [GroupPus-1:0] final_mv;
+  logic [GroupPus-1:0][5:0] start_offset;
+  logic [4:0] final_group_q;
+  logic [1:0] final_buffer_q;
+  logic final_loaded;
+
+  assign final_loaded = buffer_loaded_q[group_buffer(
+      final_group_q
+  )] && buffer_id_q[group_buffer(
+      final_group_q
+  )] == group_id(
+      final_group_q
+  );
+  assign final_id = refine_q ? write_id : group_id(final_group_q);
+  assign final_buffer = refine_q ? write_buffer : group_buffer(final_group_q);
+  assign final_ctx = ctx_q[final_buffer];
+  assign final_start = bi_q && !stop && (refine_q ? step_done && group_final(
+      out_group_q
+  ) : working && !final_busy && final_group_q <= 5'(LastGroup) && final_loaded);
+
+  always_comb begin
+    for (int gp = 0; gp < GroupPus; gp++) begin
+      imv_t base;
+      base = final_ctx[gp].mv0;
+      if (refine_q) begin
+        final_mv[gp] = best_mv[step_set][gp];
+      end else begin
+        final_mv[gp].x = QmvBits'(base.x) <<< 2;
+        final_mv[gp].y = QmvBits'(base.y) <<< 2;
+      end
+      start_offset[gp] = {
+        final_mv[gp].y[2:0] - {base.y[0], 2'b00}, final_mv[gp].x[2:0] - {base.x[0], 2'b00}
+      };
+    end
+  end
+
+  // Without refinement the 2Nx2N groups take their final pass in order, and the pass frees
+  // the group's buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_group_q  <= '0;
+      final_buffer_q <= '0;
+    end else if (stop || accept) begin
+      final_group_q <= '0;
+    end else if (final_start && !refine_q) begin
+      final_group_q  <= final_group_q + (group_final(final_group_q + 1'b1) ? 5'd1 : 5'd2);
+      final_buffer_q <= final_buffer;
+    end
+  end
+
+  assign free_pulse  = refine_q ? write_free : final_done;
+  assign free_buffer = refine_q ? write_buffer : final_buffer_q;
+
+  if (Cfg.Bi) begin : g_final
+    tme_fme_final #(
+        .Cfg  (Cfg),
+        .tag_t(tag_t),
+        .Depth(BiDepth)
+    ) u_final (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (stop),
+        .flush_i       (flushing),
+        .start_i       (final_start),
+        .start_id_i    (final_id),
+        .start_buffer_i(final_buffer),
+        .start_mv_i    (final_mv),
+        .start_offset_i(start_offset),
+        .busy_o        (final_busy),
+        .done_o        (final_done),
+        .issue_o       (final_issue),
+        .issue_addr_o  (final_addr),
+        .issue_offset_o(final_offset),
+        .issue_tag_o   (final_tag),
+        .tap_valid_i   (tap_valid[0]),
+        .tap_tag_i     (tap_tag),
+        .tap_pred_i    (tap_pred),
+        .tap_src_i     (tap_src),
+        .mvp_i         (info_q.mvp),
+        .bi_valid_o    (bi_valid_o),
+        .bi_ready_i    (bi_ready_i),
+        .bi_o          (bi_o),
+        .taken_all_o   (taken_all),
+        .ctu_start_i   (accept)
+    );
+  end else begin : g_no_final
+    assign final_busy = 1'b0;
+    assign final_done = 1'b0;
+    assign final_issue = 1'b0;
+    assign final_addr = '0;
+    assign final_offset = '0;
+    assign final_tag = '0;
+    assign bi_valid_o = 1'b0;
+    assign bi_o = '0;
+    assign taken_all = 1'b0;
+
+    logic unused_final;
+    assign unused_final = ^{final_id, start_offset, final_mv};
+  end
+
+  assign bi_lambda_o = info_q.lambda;
 
   // Result RAM: copied results, then the refined ones over them
   logic [ResultAddrBits-1:0] result_wr_addr;
@@ -907,7 +1100,10 @@ module tme_fme
 
   // Unused fields
   logic unused;
-  assign unused = ^{mark_head, mark_count, result_tag, job_i, issue_region};
+  assign unused = ^{
+    mark_head, mark_count, result_tag, job_i, issue_region, tap_valid, tap_pred, tap_src, tap_tag,
+    bi_ready_i
+  };
 
   // Assertions
   a_mark_room :
@@ -931,7 +1127,15 @@ module tme_fme
   else $error("tme_fme lane %0d: offered CTU withdrawn", Lane);
 
   a_write_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done |-> !writing_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done |-> !writing_q && !free_wait_q)
   else $error("tme_fme lane %0d: write-out overrun", Lane);
+
+  a_final_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done |-> !final_busy)
+  else $error("tme_fme lane %0d: quarter step done while a final pass waits", Lane);
+
+  a_offer_after_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !bi_valid_o)
+  else $error("tme_fme lane %0d: CTU offered with beats still to take", Lane);
 
 endmodule

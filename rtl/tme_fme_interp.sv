@@ -14,7 +14,11 @@ module tme_fme_interp
     input  logic [           1:0]                           frac_x_i,
     input  logic [           1:0]                           frac_y_i,
     output logic                                            valid_o,
-    output logic [ BlockSide-1:0][ BlockSide-1:0][Bits-1:0] pred_o
+    output logic [ BlockSide-1:0][ BlockSide-1:0][Bits-1:0] pred_o,
+
+    // 14-bit intermediate samples, a cycle ahead of pred_o
+    output logic                                         inter_valid_o,
+    output logic [BlockSide*BlockSide-1:0][PredBits-1:0] inter_o
 );
 
   localparam int unsigned Taps = 8;
@@ -130,6 +134,16 @@ module tme_fme_interp
           sum = vertical_half_q[row][col][0] + vertical_half_q[row][col][1];
           vertical_q[row][col] <= 18'(sum >>> 6);
         end
+      end
+    end
+  end
+
+  assign inter_valid_o = valid_v_q;
+
+  always_comb begin
+    for (int row = 0; row < BlockSide; row++) begin
+      for (int col = 0; col < BlockSide; col++) begin
+        inter_o[row*BlockSide+col] = PredBits'(vertical_q[row][col]);
       end
     end
   end

@@ -282,6 +282,50 @@ package tme_fme_pkg;
     return PuIndexBits'(base + index);
   endfunction
 
+  // Region r of a 2Nx2N group in the final pass: its PU, bi-prediction entry and place in the
+  // entry's raster of 8x8 blocks
+  typedef struct packed {
+    logic [3:0]             gp;
+    logic [BiEntryBits-1:0] entry;
+    logic                   first;
+    logic                   last;
+  } final_region_t;
+
+  function automatic final_region_t final_region(group_id_t id, logic [6:0] r);
+    final_region_t region;
+    logic [BiEntryBits-1:0] quarter_entry;
+    quarter_entry = BiEntryBits'(1 + 21 * int'(id.quarter[1:0]));
+    case (group_kind(
+        id
+    ))
+      Kind2N16: begin
+        region.gp = {2'b00, r[3:2]};
+        region.entry = quarter_entry + BiEntryBits'(1) + BiEntryBits'(r[3:2]);
+        region.first = r[1:0] == 2'd0;
+        region.last = r[1:0] == 2'd3;
+      end
+      Kind2N8: begin
+        region.gp = r[3:0];
+        region.entry = quarter_entry + BiEntryBits'(5) + BiEntryBits'(r[3:0]);
+        region.first = 1'b1;
+        region.last = 1'b1;
+      end
+      Kind2N32: begin
+        region.gp = '0;
+        region.entry = quarter_entry;
+        region.first = r == 7'd0;
+        region.last = r == 7'd15;
+      end
+      default: begin
+        region.gp = '0;
+        region.entry = '0;
+        region.first = r == 7'd0;
+        region.last = r == 7'd63;
+      end
+    endcase
+    return region;
+  endfunction
+
   // Offset of a position from the integer MV in quarter samples, before the
   // half-sample winner is added for the quarter step
   function automatic logic [5:0] position_step(logic quarter, logic [3:0] pos);

@@ -31,11 +31,18 @@ module tme_fme_slot
     output logic        valid_o,
     output logic [19:0] satd_o,
     output logic [17:0] sad_o,
-    output tag_t        tag_o
+    output tag_t        tag_o,
+
+    // Intermediate samples of the final pass, with their source and tag
+    output logic                                         inter_valid_o,
+    output logic [BlockSide*BlockSide-1:0][PredBits-1:0] inter_o,
+    output logic [BlockSide*BlockSide-1:0][    Bits-1:0] inter_src_o,
+    output tag_t                                         inter_tag_o
 );
 
   localparam int unsigned Latency = 9;
   localparam int unsigned FilterLatency = 5;
+  localparam int unsigned InterLatency = 5;
 
   typedef logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_t;
   typedef logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] block_t;
@@ -121,8 +128,12 @@ module tme_fme_slot
       .frac_x_i(offset_q[1:0]),
       .frac_y_i(offset_q[4:3]),
       .valid_o (interp_valid),
-      .pred_o  (pred)
+      .pred_o  (pred),
+      .inter_valid_o(inter_valid_o),
+      .inter_o(inter_o)
   );
+
+  assign inter_src_o = source_q[InterLatency-2];
 
   tme_fme_satd #(
       .Cfg(Cfg)
@@ -153,5 +164,6 @@ module tme_fme_slot
   end
 
   assign tag_o = tag_q[Latency-1];
+  assign inter_tag_o = tag_q[InterLatency-1];
 
 endmodule

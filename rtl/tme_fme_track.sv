@@ -251,7 +251,7 @@ module tme_fme_track
   end
 
   logic unused;
-  assign unused = ^{cost_tag_q.active, cost_tag_q.last_of_pos, cost_tag_q.unit};
+  assign unused = ^{cost_tag_q.active, cost_tag_q.predict, cost_tag_q.last_of_pos, cost_tag_q.unit};
 
   always_comb begin
     for (int set = 0; set < 2; set++) begin

@@ -54,6 +54,14 @@ module tb_fme #(
     input int cy,
     input int lambda
   );
+  import "DPI-C" function void tb_fme_bi_ctu(
+    input int cx,
+    input int cy
+  );
+  import "DPI-C" function int tb_fme_bi_block(
+    input int b,
+    input int field
+  );
   import "DPI-C" function int tb_fme_result(
     input int p,
     input int field
@@ -92,6 +100,10 @@ module tb_fme #(
   pu_result_t res;
   logic res_release;
   logic idle;
+  logic bi_valid;
+  logic bi_ready;
+  bi_block_t [Slots-1:0] bi;
+  logic [LambdaBits-1:0] bi_lambda;
   logic [5:0] fme_ctu_y;
   logic src_buffer;
 
@@ -130,6 +142,10 @@ module tb_fme #(
       .res_addr_i   (res_addr),
       .res_o        (res),
       .res_release_i(res_release),
+      .bi_valid_o   (bi_valid),
+      .bi_ready_i   (bi_ready),
+      .bi_o         (bi),
+      .bi_lambda_o  (bi_lambda),
       .ctu_y_o      (fme_ctu_y),
       .src_buffer_o (src_buffer),
       .idle_o       (idle)
@@ -174,6 +190,63 @@ module tb_fme #(
     end
   end
 
+  // Final-prediction stream, taken at random with +stall. Every beat is compared with the
+  // model's blocks in stream order, so a lost or repeated beat shows as a mismatch.
+  localparam int BiBeats = BiBlocks / Slots;
+
+  int bi_beats;
+  int bi_errors;
+  int bi_blocks_checked;
+  logic bi_held;
+  bi_block_t [Slots-1:0] bi_last;
+
+  always @(negedge clk) bi_ready <= !stall || $urandom_range(2) != 0;
+
+  always @(posedge clk) begin
+    if (rst_n && bi_held && (!bi_valid || bi !== bi_last)) begin
+      $error("tb_fme: beat withdrawn or changed while held");
+      bi_errors++;
+    end
+    bi_held <= rst_n && bi_valid && !bi_ready;
+    bi_last <= bi;
+    if (rst_n && bi_valid && bi_ready) begin
+      if (!Cfg.Bi || !job.bi || bi_beats >= BiBeats || bi_lambda !== LambdaBits'(lambda)) begin
+        $error("tb_fme: unexpected beat %0d", bi_beats);
+        bi_errors++;
+      end else begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          int b = Slots * bi_beats + slot;
+          int got[134];
+          for (int i = 0; i < 64; i++) begin
+            got[i] = int'($signed(bi[slot].pred[i]));
+            got[64+i] = int'(bi[slot].src[i]);
+          end
+          got[128] = int'(bi[slot].entry);
+          got[129] = int'(bi[slot].first);
+          got[130] = int'(bi[slot].last);
+          got[131] = int'($signed(bi[slot].mv.x));
+          got[132] = int'($signed(bi[slot].mv.y));
+          got[133] = int'(bi[slot].mvd_bits);
+          if (!bi[slot].valid) begin
+            $error("tb_fme: block %0d not valid", b);
+            bi_errors++;
+          end
+          for (int field = 0; field < 134; field++) begin
+            if (got[field] != tb_fme_bi_block(b, field)) begin
+              bi_errors++;
+              if (bi_errors < 20) begin
+                $error("tb_fme: block %0d field %0d got %0d want %0d", b, field, got[field],
+                       tb_fme_bi_block(b, field));
+              end
+            end
+          end
+        end
+        bi_blocks_checked += Slots;
+      end
+      bi_beats++;
+    end
+  end
+
   // Integer results of the lane, read by address as from tme_mvp
   pu_result_t integer_res[PusLane];
   ctu_token_t tok_held;
@@ -199,6 +272,7 @@ module tb_fme #(
   int lambda;
   int metrics_seen [2];
   int clipped_jobs;
+  int bi_all;
 
   function automatic int draw(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -240,7 +314,8 @@ module tb_fme #(
   endtask
 
   // A metric or clip of -1 is drawn at random
-  task automatic start_job(int refine, int flat, int want_metric = -1, int want_clip = -1);
+  task automatic start_job(int refine, int flat, int want_metric = -1, int want_clip = -1,
+                           int bi_job = bi_all);
     metric = want_metric >= 0 ? want_metric : draw(0, 1);
     clip   = want_clip >= 0 ? want_clip : (draw(0, 2) == 0 ? 0 : draw(1, 40));
     if (refine) begin
@@ -257,7 +332,8 @@ module tb_fme #(
     job.width = 13'(Width);
     job.height = 13'(Height);
     job.bit10 = 1'(bit10);
-    job.num_refs = 2'd1;
+    job.num_refs = bi_job ? 2'd2 : 2'd1;
+    job.bi = 1'(bi_job);
     job.refine = 1'(refine);
     job.amp = 1'(amp);
     job.metric_sad = metric == int'(MetricSad);
@@ -311,6 +387,8 @@ module tb_fme #(
       tb_fme_entry(p, 4 * mx, 4 * my, sad, cost);
     end
     if (refine) tb_fme_refine(cx, cy, lambda);
+    tb_fme_bi_ctu(cx, cy);
+    bi_beats = 0;
 
     tok = '0;
     tok.ctu_x = 6'(cx);
@@ -342,7 +420,7 @@ module tb_fme #(
       @(negedge clk);
       abort = 1'b0;
       repeat (4) @(negedge clk);
-      if (!idle || out_valid) begin
+      if (!idle || out_valid || bi_valid) begin
         $error("tb_fme: not idle after the abort");
         errors++;
       end
@@ -352,8 +430,13 @@ module tb_fme #(
 
     while (!out_valid) @(negedge clk);
     cycles = cycle - start_cycle;
-    $display("tb_fme: CTU (%0d,%0d) refine %0d bit10 %0d amp %0d metric %0d clip %0d: %0d cycles",
-             cx, cy, refine, bit10, amp, metric, clip, cycles);
+    if (bi_beats != ((Cfg.Bi && job.bi) ? BiBeats : 0)) begin
+      $error("tb_fme: CTU offered after %0d beats", bi_beats);
+      errors++;
+    end
+    $display(
+        "tb_fme: CTU (%0d,%0d) refine %0d bi %0d bit10 %0d amp %0d metric %0d clip %0d: %0d cycles",
+        cx, cy, refine, job.bi, bit10, amp, metric, clip, cycles);
     if (out_tok !== tok_held) begin
       $error("tb_fme: token changed");
       errors++;
@@ -422,6 +505,11 @@ module tb_fme #(
     rst_n = 1'b0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     stall = $test$plusargs("stall");
+    bi_all = scenario == "bi";
+    bi_beats = 0;
+    bi_errors = 0;
+    bi_blocks_checked = 0;
+    bi_held = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     tb_mem_init(32'h0020_0000);
     job_start = 1'b0;
@@ -449,9 +537,9 @@ module tb_fme #(
     start_job(1, 0, int'(MetricSad), draw(0, 1) * draw(1, 40));
     run_ctu(1, 2, 1, 1);
     if (scenario == "abort") begin
-      start_job(1, 0);
+      start_job(1, 0, -1, -1, int'(Large));
       run_ctu(2, 1, 1, 0, draw(1, 3000));
-      start_job(1, 0);
+      start_job(1, 0, -1, -1, int'(Large));
       run_ctu(1, 1, 1, 0, draw(100, 2000));
       start_job(1, 0);
       run_ctu(0, 1, 1, 1);
@@ -474,11 +562,17 @@ module tb_fme #(
       $error("tb_fme: metrics or clip not exercised");
       errors++;
     end
+    if (bi_all && Cfg.Bi && bi_blocks_checked == 0) begin
+      $error("tb_fme: no final-prediction block checked");
+      errors++;
+    end
+    errors += bi_errors;
     if (refined_pus == 0) begin
       $error("tb_fme: no PU was refined");
       errors++;
     end
-    $display("tb_fme: %0d entries checked, %0d refined, %0d errors", checked, refined_pus, errors);
+    $display("tb_fme: %0d entries checked, %0d refined, %0d blocks checked, %0d errors", checked,
+             refined_pus, bi_blocks_checked, errors);
     if (errors != 0) $error("tb_fme: FAILED");
     $finish;
   end
