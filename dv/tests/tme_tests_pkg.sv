@@ -10,6 +10,7 @@ package tme_tests_pkg;
     `include "tme_tests_errors.svh"
     `include "tme_tests_control.svh"
     `include "tme_tests_measure.svh"
+    `include "tme_tests_cover.svh"
 
     task run(string name);
       env_start(name);
@@ -48,6 +49,9 @@ package tme_tests_pkg;
         "top_testsrc_content": test_testsrc_content();
         "top_width_not_multiple": test_width_not_multiple();
         "top_write_error": test_write_error();
+        "top_cover_abort_stages": test_abort_stages();
+        "top_cover_read_errors": test_read_error_streams();
+        "top_cover_metric_sad": test_metric_sad();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
