@@ -12,21 +12,21 @@ module tme_bi
     parameter tme_cfg_t Cfg = TmeCfgLarge,
     localparam int unsigned Slots = Cfg.FmeRate / 64
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  job_t                                                 job_i,
-    input  logic                                                 job_start_i,
-    input  logic                                                 abort_i,
-    input  logic       [            1:0]                         valid_i,
-    output logic       [            1:0]                         ready_o,
-    input  bi_block_t  [            1:0][Slots-1:0]              block_i,
-    input  logic       [            1:0][LambdaBits-1:0]         lambda_i,
-    input  logic       [BiEntryBits-1:0]                         res_addr_i,
-    output bi_result_t                                           res_o,
-    input  logic                                                 res_release_i,
-    output logic                                                 done_valid_o,
-    input  logic                                                 done_ready_i,
-    output logic                                                 idle_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  job_t                                         job_i,
+    input  logic                                         job_start_i,
+    input  logic                                         abort_i,
+    input  logic       [            1:0]                 valid_i,
+    output logic       [            1:0]                 ready_o,
+    input  bi_block_t  [            1:0][     Slots-1:0] block_i,
+    input  logic       [            1:0][LambdaBits-1:0] lambda_i,
+    input  logic       [BiEntryBits-1:0]                 res_addr_i,
+    output bi_result_t                                   res_o,
+    input  logic                                         res_release_i,
+    output logic                                         done_valid_o,
+    input  logic                                         done_ready_i,
+    output logic                                         idle_o
 );
 
   localparam int unsigned Banks = 4;
@@ -46,21 +46,21 @@ module tme_bi
   end
 
   typedef struct packed {
-    logic [BiEntryBits-1:0]  entry;
-    logic                    first;
-    logic                    last;
+    logic [BiEntryBits-1:0]     entry;
+    logic                       first;
+    logic                       last;
     logic signed [BiMvBits-1:0] mv0_x;
     logic signed [BiMvBits-1:0] mv0_y;
     logic signed [BiMvBits-1:0] mv1_x;
     logic signed [BiMvBits-1:0] mv1_y;
-    logic [MvdBitsWidth:0]   bits;
+    logic [MvdBitsWidth:0]      bits;
   } slot_tag_t;
 
   typedef struct packed {
-    logic                    buffer;
-    logic                    ctu_end;
-    logic [LambdaBits-1:0]   lambda;
-    slot_tag_t [Slots-1:0]   slot;
+    logic                  buffer;
+    logic                  ctu_end;
+    logic [LambdaBits-1:0] lambda;
+    slot_tag_t [Slots-1:0] slot;
   } beat_tag_t;
 
   // Stored result; MVs stay within 12 bits, as the record carries them
@@ -118,8 +118,7 @@ module tme_bi
   logic done_take;
 
   assign ctu_start = beat_q == '0;
-  assign accept = valid_i[0] && valid_i[1] && active_q && !abort_i &&
-      (!ctu_start || held_q < 2'd2);
+  assign accept = valid_i[0] && valid_i[1] && active_q && !abort_i && (!ctu_start || held_q < 2'd2);
   assign ready_o = {2{accept}};
   assign done_valid_o = pending_q != '0;
   assign done_take = done_valid_o && done_ready_i;
@@ -241,7 +240,7 @@ module tme_bi
   beat_tag_t entry_tag_q;
 
   assign whole_pu = !sum_tag_q.slot[0].last;
-  assign acc_sad = (sum_tag_q.slot[0].first ? '0 : acc_sad_q) + SadSumBits'(beat_sad_q);
+  assign acc_sad  = (sum_tag_q.slot[0].first ? '0 : acc_sad_q) + SadSumBits'(beat_sad_q);
   assign acc_satd = (sum_tag_q.slot[0].first ? '0 : acc_satd_q) + SatdSumBits'(beat_satd_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,20 +281,20 @@ module tme_bi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cost_valid_q <= '0;
+      cost_valid_q   <= '0;
       cost_ctu_end_q <= 1'b0;
     end else if (flush) begin
-      cost_valid_q <= '0;
+      cost_valid_q   <= '0;
       cost_ctu_end_q <= 1'b0;
     end else begin
-      cost_valid_q <= entry_valid_q;
+      cost_valid_q   <= entry_valid_q;
       cost_ctu_end_q <= entry_valid_q[Slots-1] && entry_tag_q.ctu_end;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < Slots; s++) begin
-      logic [SadSumBits-1:0] sad;
+      logic [ SadSumBits-1:0] sad;
       logic [SatdSumBits-1:0] satd;
       sad  = bit10_q ? entry_sad_q[s] >> 2 : entry_sad_q[s];
       satd = bit10_q ? entry_satd_q[s] >> 2 : entry_satd_q[s];

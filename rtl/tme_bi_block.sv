@@ -12,14 +12,14 @@ module tme_bi_block
     localparam int unsigned SadBlockBits = 16,
     localparam int unsigned SatdBlockBits = 17
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         bit10_i,
-    input  logic        [                          9:0]  limit_i,
-    input  logic        [Samples-1:0][     PredBits-1:0] pred0_i,
-    input  logic        [Samples-1:0][     PredBits-1:0] pred1_i,
-    input  logic        [Samples-1:0][MaxSampleBits-1:0] src_i,
-    output logic        [ SadBlockBits-1:0]              sad_o,
-    output logic        [SatdBlockBits-1:0]              satd_o
+    input  logic                                        clk_i,
+    input  logic                                        bit10_i,
+    input  logic [              9:0]                    limit_i,
+    input  logic [      Samples-1:0][     PredBits-1:0] pred0_i,
+    input  logic [      Samples-1:0][     PredBits-1:0] pred1_i,
+    input  logic [      Samples-1:0][MaxSampleBits-1:0] src_i,
+    output logic [ SadBlockBits-1:0]                    sad_o,
+    output logic [SatdBlockBits-1:0]                    satd_o
 );
 
   // Every partial sum of coefficient magnitudes is at most 8 * 8 * 8 * 1023 < 2^19, because the
@@ -39,8 +39,11 @@ module tme_bi_block
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Samples; k++) begin
-      sum_q[k] <= sum_t'($signed(pred0_i[k])) + sum_t'($signed(pred1_i[k])) +
-          (bit10_i ? sum_t'(16) : sum_t'(64));
+      sum_q[k] <= sum_t'($signed(
+          pred0_i[k]
+      )) + sum_t'($signed(
+          pred1_i[k]
+      )) + (bit10_i ? sum_t'(16) : sum_t'(64));
       src_q[k] <= src_i[k];
     end
   end
@@ -102,7 +105,7 @@ module tme_bi_block
     for (int y = 0; y < 8; y++) begin
       logic signed [11:0] span1[8];
       for (int x = 0; x < 8; x += 2) begin
-        span1[x] = 12'(clamped_q[8*y+x]) + 12'(clamped_q[8*y+x+1]);
+        span1[x]   = 12'(clamped_q[8*y+x]) + 12'(clamped_q[8*y+x+1]);
         span1[x+1] = 12'(clamped_q[8*y+x]) - 12'(clamped_q[8*y+x+1]);
       end
       for (int x = 0; x < 8; x++) begin
@@ -119,13 +122,13 @@ module tme_bi_block
     logic signed [13:0] row3[Samples];
     for (int y = 0; y < 8; y++) begin
       for (int x = 0; x < 4; x++) begin
-        row3[8*y+x] = 14'(row2_q[8*y+x]) + 14'(row2_q[8*y+x+4]);
+        row3[8*y+x]   = 14'(row2_q[8*y+x]) + 14'(row2_q[8*y+x+4]);
         row3[8*y+x+4] = 14'(row2_q[8*y+x]) - 14'(row2_q[8*y+x+4]);
       end
     end
     for (int y = 0; y < 8; y += 2) begin
       for (int x = 0; x < 8; x++) begin
-        col1_q[8*y+x] <= 15'(row3[8*y+x]) + 15'(row3[8*y+x+8]);
+        col1_q[8*y+x]   <= 15'(row3[8*y+x]) + 15'(row3[8*y+x+8]);
         col1_q[8*y+x+8] <= 15'(row3[8*y+x]) - 15'(row3[8*y+x+8]);
       end
     end
@@ -178,9 +181,9 @@ module tme_bi_block
       mag4_q[k] <= MagBits'(mag16_q[4*k]) + MagBits'(mag16_q[4*k+1]) +
           MagBits'(mag16_q[4*k+2]) + MagBits'(mag16_q[4*k+3]);
     end
-    mag1_q <= mag4_q[0] + mag4_q[1] + mag4_q[2] + mag4_q[3];
-    sad_8_q <= sad_7_q;
-    sad_9_q <= sad_8_q;
+    mag1_q   <= mag4_q[0] + mag4_q[1] + mag4_q[2] + mag4_q[3];
+    sad_8_q  <= sad_7_q;
+    sad_9_q  <= sad_8_q;
     sad_10_q <= sad_9_q;
   end
 

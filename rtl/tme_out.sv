@@ -15,41 +15,44 @@ module tme_out
     localparam int unsigned Lanes = Cfg.Lanes,
     localparam int unsigned DataBits = Cfg.AxiDataBits
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  job_t                                           job_i,
-    input  logic                                           job_start_i,
-    input  logic                                           abort_i,
-    input  logic                                           tok_valid_i,
-    output logic                                           tok_ready_o,
-    input  ctu_token_t                                     tok_i,
-    input  search_info_t [     Lanes-1:0]                  info_i,
-    input  logic                                           mark_valid_i,
-    input  mark_t                                          mark_i,
-    output logic         [     Lanes-1:0][PuIndexBits-1:0] res_addr_o,
-    input  pu_result_t   [     Lanes-1:0]                  res_i,
-    output logic         [     Lanes-1:0]                  res_release_o,
-    output rec_req_t                                       rec_req_o,
-    input  rec_rsp_t                                       rec_rsp_i,
-    output axi_ax_t                                        aw_o,
-    output logic                                           aw_valid_o,
-    input  logic                                           aw_ready_i,
-    output logic         [  DataBits-1:0]                  w_data_o,
-    output logic         [DataBits/8-1:0]                  w_strb_o,
-    output logic                                           w_last_o,
-    output logic                                           w_valid_o,
-    input  logic                                           w_ready_i,
-    input  logic         [           1:0]                  b_resp_i,
-    input  logic                                           b_valid_i,
-    output logic                                           b_ready_o,
-    output logic                                           line_valid_o,
-    output line_update_t                                   line_o,
-    output logic                                           line_done_o,
-    output logic                                           record_done_o,
-    output logic                                           job_end_o,
-    output logic                                           marked_o,
-    output logic                                           wr_err_o,
-    output logic                                           idle_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  job_t                                            job_i,
+    input  logic                                            job_start_i,
+    input  logic                                            abort_i,
+    input  logic                                            tok_valid_i,
+    output logic                                            tok_ready_o,
+    input  ctu_token_t                                      tok_i,
+    input  search_info_t [      Lanes-1:0]                  info_i,
+    input  logic                                            mark_valid_i,
+    input  mark_t                                           mark_i,
+    output logic         [      Lanes-1:0][PuIndexBits-1:0] res_addr_o,
+    input  pu_result_t   [      Lanes-1:0]                  res_i,
+    output logic         [      Lanes-1:0]                  res_release_o,
+    output logic         [BiEntryBits-1:0]                  bi_addr_o,
+    input  bi_result_t                                      bi_res_i,
+    output logic                                            bi_release_o,
+    output rec_req_t                                        rec_req_o,
+    input  rec_rsp_t                                        rec_rsp_i,
+    output axi_ax_t                                         aw_o,
+    output logic                                            aw_valid_o,
+    input  logic                                            aw_ready_i,
+    output logic         [   DataBits-1:0]                  w_data_o,
+    output logic         [ DataBits/8-1:0]                  w_strb_o,
+    output logic                                            w_last_o,
+    output logic                                            w_valid_o,
+    input  logic                                            w_ready_i,
+    input  logic         [            1:0]                  b_resp_i,
+    input  logic                                            b_valid_i,
+    output logic                                            b_ready_o,
+    output logic                                            line_valid_o,
+    output line_update_t                                    line_o,
+    output logic                                            line_done_o,
+    output logic                                            record_done_o,
+    output logic                                            job_end_o,
+    output logic                                            marked_o,
+    output logic                                            wr_err_o,
+    output logic                                            idle_o
 );
 
   localparam int unsigned MarkDepth = 8;
@@ -67,6 +70,7 @@ module tme_out
   logic abort_seen_q;
   logic stop;
   logic [Lanes-1:0] lane_en;
+  logic bi_en;
   logic [AxiAddrBits-1:0] stride_q;
   logic [AxiAddrBits-1:0] row_addr_q;
   logic [15:0] row_raster_q;
@@ -132,6 +136,7 @@ module tme_out
       in_job_q <= 1'b0;
       abort_seen_q <= 1'b0;
       lane_en <= '0;
+      bi_en <= 1'b0;
       stride_q <= '0;
       row_addr_q <= '0;
       row_raster_q <= '0;
@@ -140,6 +145,7 @@ module tme_out
         in_job_q <= !abort_i;
         abort_seen_q <= abort_i;
         for (int lane = 0; lane < Lanes; lane++) lane_en[lane] <= 32'(job_i.num_refs) > lane;
+        bi_en <= Cfg.Bi && job_i.bi;
         stride_q <= job_i.fout_stride;
         row_addr_q <= job_i.fout_base;
         row_raster_q <= '0;
@@ -189,6 +195,8 @@ module tme_out
       res_release_o[lane] = (state_q == CtuRelease) && lane_en[lane];
     end
   end
+
+  assign bi_release_o = (state_q == CtuRelease) && bi_en;
 
   // Context of the CTU
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,6 +281,8 @@ module tme_out
     header[0][62] = job_i.refine;
     header[0][63] = job_i.temporal;
     header[0][67:66] = job_i.num_refs;
+    header[0][68] = job_i.metric_sad;
+    header[0][69] = job_i.bi;
     header[0][127:112] = raster_q;
     if (!mark_q.marked) begin
       header[0][37:32] = info_q[0].qp;
@@ -304,11 +314,15 @@ module tme_out
       .header_i     (header),
       .marked_i     (mark_q.marked),
       .lane_en_i    (lane_en),
+      .bi_en_i      (bi_en),
       .amp_i        (job_i.amp),
+      .refine_i     (job_i.refine),
       .room_x_i     (room_x_q),
       .room_y_i     (room_y_q),
       .res_addr_o   (res_addr_o),
       .res_i        (res_i),
+      .bi_addr_o    (bi_addr_o),
+      .bi_res_i     (bi_res_i),
       .mv16_o       (mv16),
       .rec_req_o    (rec_req_o),
       .rec_rsp_i    (rec_rsp_i),

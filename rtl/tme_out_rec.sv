@@ -12,25 +12,29 @@ module tme_out_rec
     parameter type rec_rsp_t = tme_pkg::rec_rsp_t,
     localparam int unsigned Lanes = Cfg.Lanes
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    abort_i,
-    input  logic                                    gather_i,
-    input  logic                                    record_i,
-    input  logic       [      2:0][ RecordBits-1:0] header_i,
-    input  logic                                    marked_i,
-    input  logic       [Lanes-1:0]                  lane_en_i,
-    input  logic                                    amp_i,
-    input  logic       [      3:0]                  room_x_i,
-    input  logic       [      3:0]                  room_y_i,
-    output logic       [Lanes-1:0][PuIndexBits-1:0] res_addr_o,
-    input  pu_result_t [Lanes-1:0]                  res_i,
-    output qmv_t       [Lanes-1:0][           15:0] mv16_o,
-    output rec_req_t                                rec_req_o,
-    input  rec_rsp_t                                rec_rsp_i,
-    output logic                                    tlast_done_o,
-    output logic                                    marked_done_o,
-    output logic                                    idle_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          abort_i,
+    input  logic                                          gather_i,
+    input  logic                                          record_i,
+    input  logic       [            2:0][ RecordBits-1:0] header_i,
+    input  logic                                          marked_i,
+    input  logic       [      Lanes-1:0]                  lane_en_i,
+    input  logic                                          bi_en_i,
+    input  logic                                          amp_i,
+    input  logic                                          refine_i,
+    input  logic       [            3:0]                  room_x_i,
+    input  logic       [            3:0]                  room_y_i,
+    output logic       [      Lanes-1:0][PuIndexBits-1:0] res_addr_o,
+    input  pu_result_t [      Lanes-1:0]                  res_i,
+    output logic       [BiEntryBits-1:0]                  bi_addr_o,
+    input  bi_result_t                                    bi_res_i,
+    output qmv_t       [      Lanes-1:0][           15:0] mv16_o,
+    output rec_req_t                                      rec_req_o,
+    input  rec_rsp_t                                      rec_rsp_i,
+    output logic                                          tlast_done_o,
+    output logic                                          marked_done_o,
+    output logic                                          idle_o
 );
 
   localparam int unsigned PusPerCu = Cfg.PusPerD;
@@ -190,7 +194,9 @@ module tme_out_rec
   logic [$clog2(FifoDepth+1)-1:0] fifo_count;
   logic unused_count;
 
-  assign unused_count = ^fifo_count;
+  assign unused_count = ^{fifo_count, bi_res_i.valid, bi_res_i.mv_l0.x[QmvBits-1:BiMvBits],
+                          bi_res_i.mv_l0.y[QmvBits-1:BiMvBits], bi_res_i.mv_l1.x[QmvBits-1:BiMvBits],
+                          bi_res_i.mv_l1.y[QmvBits-1:BiMvBits]};
 
   assign last_beat = beat_q == BeatBits'(Cfg.RecordBeats - 1);
   assign issue = active_q && !discard_q && (credits_used_q < 3'(FifoDepth));
@@ -273,6 +279,7 @@ module tme_out_rec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_addr_o <= '0;
+      bi_addr_o <= '0;
       stage1_q <= '0;
       stage2_q <= '0;
       inside2_q <= 1'b0;
@@ -280,6 +287,7 @@ module tme_out_rec
     end else begin
       if (issued.valid) begin
         for (int lane = 0; lane < Lanes; lane++) res_addr_o[lane] <= next_addr;
+        bi_addr_o <= BiEntryBits'(next_addr);
       end
       stage1_q <= issued;
       stage2_q <= stage1_q;
@@ -303,9 +311,11 @@ module tme_out_rec
   // Beat assembly
   always_comb begin
     entry_t entry;
+    bi_entry_t bi_entry;
     pu_result_t result;
     logic lane_on;
     logic has_result;
+    logic has_bi;
     logic [RecordBits-1:0] header;
 
     result  = res_i[0];
@@ -328,6 +338,23 @@ module tme_out_rec
       entry.satd_valid = result.satd_valid;
     end
 
+    has_bi = (stage2_q.kind == KindBi) && bi_en_i && !marked_i;
+    bi_entry = '0;
+    bi_entry.pu_index = stage2_q.index;
+    bi_entry.in_picture = inside2_q;
+    if (has_bi) begin
+      bi_entry.l0_x = bi_res_i.mv_l0.x[BiMvBits-1:0];
+      bi_entry.l0_y = bi_res_i.mv_l0.y[BiMvBits-1:0];
+      bi_entry.l1_x = bi_res_i.mv_l1.x[BiMvBits-1:0];
+      bi_entry.l1_y = bi_res_i.mv_l1.y[BiMvBits-1:0];
+      bi_entry.sad = bi_res_i.sad;
+      bi_entry.satd = bi_res_i.satd;
+      bi_entry.cost = bi_res_i.cost;
+      bi_entry.valid = 1'b1;
+      bi_entry.refined = refine_i;
+      bi_entry.satd_valid = 1'b1;
+    end
+
     fifo_in = '0;
     fifo_in.marked = marked_i;
     fifo_in.last = stage2_q.last;
@@ -336,7 +363,11 @@ module tme_out_rec
       2'd1: header = header_i[1];
       default: header = header_i[2];
     endcase
-    fifo_in.data  = (stage2_q.kind == KindHeader) ? header : entry;
+    case (stage2_q.kind)
+      KindHeader: fifo_in.data = header;
+      KindBi: fifo_in.data = bi_entry;
+      default: fifo_in.data = entry;
+    endcase
     fifo_in_valid = stage2_q.valid && (stage2_q.kind != KindGather);
   end
 

@@ -128,6 +128,9 @@ module tme_top
   line_update_t                                                             line;
   logic                                                                     line_done;
   logic                                                                     record_done;
+  logic         [         BiEntryBits-1:0]                                  bi_addr;
+  bi_result_t                                                               bi_res;
+  logic                                                                     bi_release;
 
   // Queue levels, unused but kept for debug
   logic         [$clog2(TokenDepth+1)-1:0]                                  fetch_count;
@@ -526,6 +529,9 @@ module tme_top
       .res_addr_o   (res_addr),
       .res_i        (res),
       .res_release_o(res_release),
+      .bi_addr_o    (bi_addr),
+      .bi_res_i     (bi_res),
+      .bi_release_o (bi_release),
       .rec_req_o    (rec_req_o),
       .rec_rsp_i    (rec_rsp_i),
       .aw_o         (axi_req_o.aw),
@@ -551,6 +557,9 @@ module tme_top
 
   assign window_done = record_done;
 
+  // Bi-prediction results, none until tme_bi is connected
+  assign bi_res = '0;
+
   // Unused status
   logic unused_status;
   // Lanes refine the same CTU, so lane 0 gives the token and the source buffer
@@ -563,7 +572,7 @@ module tme_top
     end
   end
 
-  assign unused_status = ^{busy, fetch_count, searched_count, unused_lanes};
+  assign unused_status = ^{busy, fetch_count, searched_count, unused_lanes, bi_addr, bi_release};
 
   // Abort drain
   logic abort_pending_q;

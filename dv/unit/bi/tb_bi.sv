@@ -110,7 +110,7 @@ module tb_bi;
     for (int k = 0; k < 64; k++) begin
       block_entry[b] = 0;
       block_first[b] = k == 0;
-      block_last[b] = k == 63;
+      block_last[b]  = k == 63;
       b++;
     end
     e = 1;
@@ -118,7 +118,7 @@ module tb_bi;
       for (int k = 0; k < 16; k++) begin
         block_entry[b] = e;
         block_first[b] = k == 0;
-        block_last[b] = k == 15;
+        block_last[b]  = k == 15;
         b++;
       end
       e++;
@@ -126,7 +126,7 @@ module tb_bi;
         for (int k = 0; k < 4; k++) begin
           block_entry[b] = e;
           block_first[b] = k == 0;
-          block_last[b] = k == 3;
+          block_last[b]  = k == 3;
           b++;
         end
         e++;
@@ -134,7 +134,7 @@ module tb_bi;
       for (int c = 0; c < 16; c++) begin
         block_entry[b] = e;
         block_first[b] = 1'b1;
-        block_last[b] = 1'b1;
+        block_last[b]  = 1'b1;
         b++;
         e++;
       end
@@ -144,7 +144,7 @@ module tb_bi;
 
   // Sum of the magnitudes of the 8x8 Hadamard transform, as two matrix products
   function automatic int hadamard_sum(input int r[64]);
-    int rows[64];
+    int rows  [64];
     int total;
     for (int y = 0; y < 8; y++) begin
       for (int v = 0; v < 8; v++) begin
@@ -293,7 +293,8 @@ module tb_bi;
   task automatic drive_lane(input int l);
     for (int n = 0; n < ctus && !stop; n++) begin
       for (int beat = 0; beat < Beats && !stop; beat++) begin
-        if ($urandom_range(1, 100) <= gap_pct[l]) repeat ($urandom_range(1, gap_max[l])) @(negedge clk);
+        if ($urandom_range(1, 100) <= gap_pct[l])
+          repeat ($urandom_range(1, gap_max[l])) @(negedge clk);
         if (stop) break;
         for (int s = 0; s < Slots; s++) block[l][s] = block_of(n, l, Slots * beat + s);
         lambda[l] = LambdaBits'(ctu_lambda[n]);
@@ -301,8 +302,8 @@ module tb_bi;
         do @(posedge clk); while (!ready[l] && !stop);
         if (!stop) beats_taken[l]++;
         @(negedge clk);
-        valid[l] = 1'b0;
-        block[l] = 'x;
+        valid[l]  = 1'b0;
+        block[l]  = 'x;
         lambda[l] = 'x;
       end
     end
@@ -320,8 +321,8 @@ module tb_bi;
       done_ready = 1'b1;
       @(posedge clk);
       check(done_valid, "done token withdrawn");
-      check(beats_taken[0] >= Beats * (n + 1) && beats_taken[1] >= Beats * (n + 1),
-            $sformatf("CTU %0d done before its last beat", n));
+      check(beats_taken[0] >= Beats * (n + 1) && beats_taken[1] >= Beats * (n + 1), $sformatf(
+            "CTU %0d done before its last beat", n));
       tokens_taken++;
       @(negedge clk);
       done_ready = 1'b0;
@@ -333,15 +334,23 @@ module tb_bi;
         e = order[i];
         while ($urandom_range(1, 100) <= read_gap_pct) @(negedge clk);
         @(negedge clk);
-        check(res.valid && res.sad == BiSadBits'(expected[n][e].sad) &&
+        check(
+            res.valid && res.sad == BiSadBits'(expected[n][e].sad) &&
                   res.satd == BiSatdBits'(expected[n][e].satd) &&
                   res.cost == BiCostBits'(expected[n][e].cost) &&
                   res.mv_l0.x == QmvBits'(mv_x[n][0][e]) && res.mv_l0.y == QmvBits'(mv_y[n][0][e]) &&
                   res.mv_l1.x == QmvBits'(mv_x[n][1][e]) && res.mv_l1.y == QmvBits'(mv_y[n][1][e]),
-              $sformatf(
-              "CTU %0d entry %0d: SAD %0d SATD %0d cost %0d, expected %0d %0d %0d", n, e,
-              res.sad, res.satd, res.cost, expected[n][e].sad, expected[n][e].satd,
-              expected[n][e].cost));
+            $sformatf(
+            "CTU %0d entry %0d: SAD %0d SATD %0d cost %0d, expected %0d %0d %0d",
+            n,
+            e,
+            res.sad,
+            res.satd,
+            res.cost,
+            expected[n][e].sad,
+            expected[n][e].satd,
+            expected[n][e].cost
+            ));
         if (i + 1 < BiEntries) res_addr = BiEntryBits'(order[i+1]);
       end
       repeat ($urandom_range(0, release_delay_max)) @(negedge clk);
@@ -413,8 +422,8 @@ module tb_bi;
       @(posedge clk);
       check(ready == '0, "beat taken after the abort");
     end
-    $display("tb_bi: aborted after %0d and %0d beats, %0d tokens", beats_taken[0],
-             beats_taken[1], tokens_taken);
+    $display("tb_bi: aborted after %0d and %0d beats, %0d tokens", beats_taken[0], beats_taken[1],
+             tokens_taken);
   endtask
 
   // A job without bi-prediction never takes a beat; the abort lets the lanes withdraw the offer

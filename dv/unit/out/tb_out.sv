@@ -39,6 +39,9 @@ module tb_out #(
   logic [Cfg.Lanes-1:0][PuIndexBits-1:0] res_addr;
   pu_result_t [Cfg.Lanes-1:0] res;
   logic [Cfg.Lanes-1:0] res_release;
+  logic [BiEntryBits-1:0] bi_addr;
+  bi_result_t bi_res;
+  logic bi_release;
   rec_req_t rec_req;
   rec_rsp_t rec_rsp;
   axi_ax_t aw;
@@ -80,6 +83,9 @@ module tb_out #(
       .res_addr_o   (res_addr),
       .res_i        (res),
       .res_release_o(res_release),
+      .bi_addr_o    (bi_addr),
+      .bi_res_i     (bi_res),
+      .bi_release_o (bi_release),
       .rec_req_o    (rec_req),
       .rec_rsp_i    (rec_rsp),
       .aw_o         (aw),
@@ -125,12 +131,14 @@ module tb_out #(
   int block_rows;
   int refs;
   bit amp_on;
+  bit bi_on;
   int ctus;
 
   // Per CTU stimulus
   search_info_t ctu_info[MaxCtus][2];
   mark_t ctu_mark[MaxCtus];
   pu_result_t results[MaxCtus][2][$];
+  bi_result_t bi_results[MaxCtus][85];
 
   // Observed
   beat_t records[$][$];
@@ -223,6 +231,26 @@ module tb_out #(
     return b;
   endfunction
 
+  function automatic beat_t bi_beat(int p, bit in_picture, bit has, bi_result_t r);
+    beat_t b;
+    b = '0;
+    if (has) begin
+      b[11:0] = r.mv_l0.x[11:0];
+      b[23:12] = r.mv_l0.y[11:0];
+      b[35:24] = r.mv_l1.x[11:0];
+      b[47:36] = r.mv_l1.y[11:0];
+      b[67:48] = r.sad;
+      b[91:68] = r.satd;
+      b[114:92] = r.cost;
+      b[115] = 1'b1;
+      b[117] = job.refine;
+      b[118] = 1'b1;
+    end
+    b[116] = in_picture;
+    b[127:119] = 9'(p);
+    return b;
+  endfunction
+
   function automatic beat_t expected_beat(int n, int beat);
     int cx;
     int cy;
@@ -245,6 +273,8 @@ module tb_out #(
       b[62] = job.refine;
       b[63] = job.temporal;
       b[67:66] = 2'(refs);
+      b[68] = job.metric_sad;
+      b[69] = job.bi;
       b[127:112] = 16'(n);
       if (!marked) begin
         b[37:32] = ctu_info[n][0].qp;
@@ -274,9 +304,14 @@ module tb_out #(
       p = (l < Lanes) ? e % PusPerLane : bi_pu[e-Lanes*PusPerLane];
       in_picture = 64 * cx + pus[p].cu_x + pus[p].cu_size <= width &&
           64 * cy + pus[p].cu_y + pus[p].cu_size <= height;
-      has = l < Lanes && l < refs && !marked && (pus[p].shape < 5 || amp_on);
-      if (has) b = entry_beat(p, in_picture, 1'b1, results[n][l][p]);
-      else b = entry_beat(p, in_picture, 1'b0, '0);
+      if (l < Lanes) begin
+        has = l < refs && !marked && (pus[p].shape < 5 || amp_on);
+        if (has) b = entry_beat(p, in_picture, 1'b1, results[n][l][p]);
+        else b = entry_beat(p, in_picture, 1'b0, '0);
+      end else begin
+        has = bi_on && !marked;
+        b   = bi_beat(p, in_picture, has, bi_results[n][e-Lanes*PusPerLane]);
+      end
     end
     return b;
   endfunction
@@ -424,6 +459,9 @@ module tb_out #(
         res[l] <= 'x;
       end
     end
+    if (oldest < tokens_sent && bi_on && bi_addr < 85) bi_res <= bi_results[oldest][bi_addr];
+    else bi_res <= 'x;
+    if (rst_n) check(bi_release == (bi_on && res_release != '0), "bi-prediction release");
     if (rst_n && res_release != '0) begin
       for (int l = 0; l < Lanes; l++) begin
         check(res_release[l] == (l < refs), "release of a disabled lane");
@@ -461,6 +499,7 @@ module tb_out #(
     block_rows = (height + 15) / 16;
     refs = $urandom_range(1, Lanes);
     amp_on = Large && $urandom_range(0, 1);
+    bi_on = Large && refs == 2 && $urandom_range(0, 3) != 0;
     ctus = ctu_cols * ctu_rows;
     job = '0;
     job.tag = 16'(tag);
@@ -470,6 +509,9 @@ module tb_out #(
     job.temporal = $urandom_range(0, 1);
     job.refine = $urandom_range(0, 1);
     job.amp = amp_on;
+    job.bi = bi_on;
+    job.metric_sad = $urandom_range(0, 1);
+    job.satd_clip = 8'($urandom());
     job.fout_base = 64 * $urandom_range(0, 1000) + 32'h1000_0000;
     job.fout_stride = 64 * $urandom_range((16 * block_cols + 63) / 64, 20);
     job.ctu_cols = 7'(ctu_cols);
@@ -514,6 +556,17 @@ module tb_out #(
           r.satd_valid = $urandom_range(0, 1);
           results[n][l].push_back(r);
         end
+      end
+      for (int e = 0; e < 85; e++) begin
+        bi_results[n][e] = '0;
+        bi_results[n][e].valid = 1'b1;
+        bi_results[n][e].mv_l0.x = 16'($signed(12'($urandom())));
+        bi_results[n][e].mv_l0.y = 16'($signed(12'($urandom())));
+        bi_results[n][e].mv_l1.x = 16'($signed(12'($urandom())));
+        bi_results[n][e].mv_l1.y = 16'($signed(12'($urandom())));
+        bi_results[n][e].sad = BiSadBits'($urandom());
+        bi_results[n][e].satd = BiSatdBits'($urandom());
+        bi_results[n][e].cost = BiCostBits'($urandom());
       end
     end
   endtask
