@@ -128,6 +128,10 @@ module tme_top
   line_update_t                                                             line;
   logic                                                                     line_done;
   logic                                                                     record_done;
+  logic                                                                     out_job_end;
+  rec_req_t                                                                 rec_out;
+  rec_rsp_t                                                                 rec_out_rsp;
+  logic                                                                     rec_port_valid;
   logic         [         BiEntryBits-1:0]                                  bi_addr;
   bi_result_t                                                               bi_res;
   logic                                                                     bi_release;
@@ -532,8 +536,8 @@ module tme_top
       .bi_addr_o    (bi_addr),
       .bi_res_i     (bi_res),
       .bi_release_o (bi_release),
-      .rec_req_o    (rec_req_o),
-      .rec_rsp_i    (rec_rsp_i),
+      .rec_req_o    (rec_out),
+      .rec_rsp_i    (rec_out_rsp),
       .aw_o         (axi_req_o.aw),
       .aw_valid_o   (axi_req_o.aw_valid),
       .aw_ready_i   (axi_rsp_i.aw_ready),
@@ -549,7 +553,7 @@ module tme_top
       .line_o       (line),
       .line_done_o  (line_done),
       .record_done_o(record_done),
-      .job_end_o    (job_end),
+      .job_end_o    (out_job_end),
       .marked_o     (marked_record),
       .wr_err_o     (write_error),
       .idle_o       (out_idle)
@@ -557,8 +561,49 @@ module tme_top
 
   assign window_done = record_done;
 
+  // Record port
+  // TREADY reaches us late in the cycle, so a skid buffer takes it into registers only and drives
+  // TVALID and TDATA from registers. A record is accepted by the sink when its last beat leaves
+  // the buffer, so the job end waits until the buffer is empty. An abort drops a waiting job end,
+  // because the job has not ended yet and the abort drain waits for the buffer too.
+  rec_req_t rec_port;
+  logic     rec_skid_ready;
+  logic     job_end_wait_q;
+
+  tme_skid #(
+      .T(rec_req_t)
+  ) u_rec_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rec_out.tvalid),
+      .in_ready_o (rec_skid_ready),
+      .in_data_i  (rec_out),
+      .out_valid_o(rec_port_valid),
+      .out_ready_i(rec_rsp_i.tready),
+      .out_data_o (rec_port)
+  );
+
+  always_comb begin
+    rec_req_o = rec_port;
+    rec_req_o.tvalid = rec_port_valid;
+    rec_out_rsp = rec_rsp_i;
+    rec_out_rsp.tready = rec_skid_ready;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_end_wait_q <= 1'b0;
+    end else if (abort || job_end) begin
+      job_end_wait_q <= 1'b0;
+    end else if (out_job_end) begin
+      job_end_wait_q <= 1'b1;
+    end
+  end
+
+  assign job_end = job_end_wait_q && !rec_port_valid;
+
   // Bi-prediction results, none until tme_bi is connected
-  assign bi_res = '0;
+  assign bi_res  = '0;
 
   // Unused status
   logic unused_status;
@@ -587,7 +632,8 @@ module tme_top
     end
   end
 
-  assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle && (&fme_idle);
+  assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle && (&fme_idle) &&
+      !rec_port_valid;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q_ready |-> fetch_q_valid);
