@@ -43,6 +43,7 @@ rtl/tme_bi_block.sv
 rtl/tme_bi.sv
 rtl/tme_regs_check.sv
 rtl/tme_regs_queue.sv
+rtl/tme_regs_stats.sv
 rtl/tme_regs.sv
 rtl/tme_out_rec.sv
 rtl/tme_out_field.sv

@@ -52,6 +52,8 @@ module tme_out
     output logic                                            job_end_o,
     output logic                                            marked_o,
     output logic                                            wr_err_o,
+    output err_report_t                                     wr_err_report_o,
+    output logic                                            budget_stop_o,
     output logic                                            idle_o
 );
 
@@ -333,6 +335,8 @@ module tme_out
 
   assign record_done_o = rec_tlast;
   assign marked_o = rec_marked;
+  // The header of a record stays put until its last beat has been accepted
+  assign budget_stop_o = rec_tlast && (|header[0][65:64]);
 
   // Field entries, zero with clear valid bits for a marked CTU or a disabled lane
   always_comb begin
@@ -378,6 +382,7 @@ module tme_out
       .b_done_o     (field_b_done),
       .outstanding_o(outstanding),
       .wr_err_o     (wr_err_o),
+      .wr_err_report_o(wr_err_report_o),
       .idle_o       (field_idle)
   );
 

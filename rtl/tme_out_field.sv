@@ -6,35 +6,39 @@ module tme_out_field
     localparam int unsigned DataBits = Cfg.AxiDataBits,
     localparam int unsigned StrbBits = DataBits / 8
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             start_i,
-    input  logic                             stop_i,
-    input  logic    [AxiAddrBits-1:0]        addr_i,
-    input  logic    [AxiAddrBits-1:0]        stride_i,
-    input  logic    [            2:0]        rows_i,
-    input  logic    [            2:0]        entries_i,
-    input  logic    [           15:0][127:0] entry_i,
-    output axi_ax_t                          aw_o,
-    output logic                             aw_valid_o,
-    input  logic                             aw_ready_i,
-    output logic    [   DataBits-1:0]        w_data_o,
-    output logic    [   StrbBits-1:0]        w_strb_o,
-    output logic                             w_last_o,
-    output logic                             w_valid_o,
-    input  logic                             w_ready_i,
-    input  logic    [            1:0]        b_resp_i,
-    input  logic                             b_valid_i,
-    output logic                             b_ready_o,
-    output logic                             b_done_o,
-    output logic    [            5:0]        outstanding_o,
-    output logic                             wr_err_o,
-    output logic                             idle_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 start_i,
+    input  logic                                 stop_i,
+    input  logic        [AxiAddrBits-1:0]        addr_i,
+    input  logic        [AxiAddrBits-1:0]        stride_i,
+    input  logic        [            2:0]        rows_i,
+    input  logic        [            2:0]        entries_i,
+    input  logic        [           15:0][127:0] entry_i,
+    output axi_ax_t                              aw_o,
+    output logic                                 aw_valid_o,
+    input  logic                                 aw_ready_i,
+    output logic        [   DataBits-1:0]        w_data_o,
+    output logic        [   StrbBits-1:0]        w_strb_o,
+    output logic                                 w_last_o,
+    output logic                                 w_valid_o,
+    input  logic                                 w_ready_i,
+    input  logic        [            1:0]        b_resp_i,
+    input  logic                                 b_valid_i,
+    output logic                                 b_ready_o,
+    output logic                                 b_done_o,
+    output logic        [            5:0]        outstanding_o,
+    output logic                                 wr_err_o,
+    output err_report_t                          wr_err_report_o,
+    output logic                                 idle_o
 );
 
   localparam int unsigned EntriesPerBeat = DataBits / 128;
   localparam logic [2:0] AxSize = 3'($clog2(StrbBits));
   localparam logic [5:0] MaxOutstanding = 6'd32;
+  localparam int unsigned RowBytesLog = 6;
+
+  typedef logic [AxiAddrBits-1:RowBytesLog] burst_addr_t;
 
   // Address channel
   logic [2:0] rows_q;
@@ -57,6 +61,12 @@ module tme_out_field
   logic w_load;
   logic w_row_end;
   logic b_ready_q;
+
+  // Addresses of the bursts awaiting a response
+  burst_addr_t resp_addr;
+  logic resp_addr_valid;
+  logic resp_addr_ready;
+  logic [$clog2(32'(MaxOutstanding) + 1)-1:0] resp_addr_count;
 
   assign beats   = (EntriesPerBeat == 1) ? entries_q : (entries_q + 3'd1) >> 1;
   assign aw_done = aw_valid_q && aw_ready_i;
@@ -149,9 +159,37 @@ module tme_out_field
     end
   end
 
-  // SLVERR and DECERR both have bit 1 set
-  logic unused_resp;
-  assign unused_resp = b_resp_i[0];
+  // Responses of one ID come in address order, so a FIFO gives the address of each response
+  tme_fifo #(
+      .T    (burst_addr_t),
+      .Depth(32'(MaxOutstanding))
+  ) u_resp_addr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (aw_done),
+      .in_ready_o (resp_addr_ready),
+      .in_data_i  (aw_addr_q[AxiAddrBits-1:RowBytesLog]),
+      .out_valid_o(resp_addr_valid),
+      .out_ready_i(b_done),
+      .out_data_o (resp_addr),
+      .count_o    (resp_addr_count)
+  );
+
+  // SLVERR and DECERR both have bit 1 set. The report goes out with the error pulse, a cycle after
+  // the response, as the read engine's reports do.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_err_report_o <= '0;
+    end else if (b_done) begin
+      wr_err_report_o.stream <= ErrFieldOut;
+      wr_err_report_o.resp   <= b_resp_i;
+      wr_err_report_o.addr   <= {resp_addr, RowBytesLog'(0)};
+    end
+  end
+
+  logic unused_count;
+  assign unused_count = ^{resp_addr_count, resp_addr_valid};
 
   assign aw_valid_o = aw_valid_q;
   assign w_valid_o = w_valid_q;
@@ -186,6 +224,15 @@ module tme_out_field
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_done |-> outstanding_q != '0)
   else $error("tme_out_field: write response with no burst outstanding");
+
+  a_addr_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_done |-> resp_addr_ready)
+  else $error("tme_out_field: no room for a burst address");
+
+  a_addr_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(resp_addr_count) == 32'(outstanding_q))
+  else $error("tme_out_field: burst addresses differ from the bursts outstanding");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o && !stop_i)

@@ -3,30 +3,33 @@
 // register while credits remain. A request that crosses a 4 KB boundary leaves
 // as two bursts back to back. Every burst on the bus is kept in an in-order
 // FIFO per ID, whose head tags the returning beats, so the IDs can interleave
-// freely on R.
+// freely on R. The head also holds the burst's address, which is reported with
+// the first error beat of the burst.
 module tme_rd
   import tme_pkg::*;
 #(
     parameter tme_cfg_t Cfg = TmeCfgSmall
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic     [      RdStreams-1:0] req_valid_i,
-    output logic     [      RdStreams-1:0] req_ready_o,
-    input  rd_req_t  [      RdStreams-1:0] req_i,
-    output logic     [      RdStreams-1:0] beat_valid_o,
-    output rd_beat_t                       beat_o,
-    output axi_ax_t                        ar_o,
-    output logic                           ar_valid_o,
-    input  logic                           ar_ready_i,
-    input  logic     [      AxiIdBits-1:0] r_id_i,
-    input  logic     [Cfg.AxiDataBits-1:0] r_data_i,
-    input  logic     [                1:0] r_resp_i,
-    input  logic                           r_last_i,
-    input  logic                           r_valid_i,
-    output logic                           r_ready_o,
-    input  logic                           drop_i,
-    output logic                           idle_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic        [      RdStreams-1:0] req_valid_i,
+    output logic        [      RdStreams-1:0] req_ready_o,
+    input  rd_req_t     [      RdStreams-1:0] req_i,
+    output logic        [      RdStreams-1:0] beat_valid_o,
+    output rd_beat_t                          beat_o,
+    output axi_ax_t                           ar_o,
+    output logic                              ar_valid_o,
+    input  logic                              ar_ready_i,
+    input  logic        [      AxiIdBits-1:0] r_id_i,
+    input  logic        [Cfg.AxiDataBits-1:0] r_data_i,
+    input  logic        [                1:0] r_resp_i,
+    input  logic                              r_last_i,
+    input  logic                              r_valid_i,
+    output logic                              r_ready_o,
+    output logic                              err_valid_o,
+    output err_report_t                       err_o,
+    input  logic                              drop_i,
+    output logic                              idle_o
 );
 
   localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
@@ -42,6 +45,8 @@ module tme_rd
   localparam int unsigned FrontCountBits = $clog2(FrontDepth + 1);
   localparam int unsigned TrackCountBits = $clog2(Limit + 1);
   localparam logic [3:0] ArCache = 4'b0011;
+  // tme_win sets this tag bit on QP map reads, which share ID 0 with the source
+  localparam int unsigned QpTagBit = 15;
 
   // Request with its page split worked out on entry
   typedef struct packed {
@@ -52,10 +57,11 @@ module tme_rd
 
   // What the beats of one burst need
   typedef struct packed {
-    logic [15:0]         tag;
-    logic [BeatBits-1:0] first_beat;
-    logic [BeatBits-1:0] last_count;
-    logic                closes;
+    logic [AxiAddrBits-1:SizeLog] addr;
+    logic [15:0]                  tag;
+    logic [BeatBits-1:0]          first_beat;
+    logic [BeatBits-1:0]          last_count;
+    logic                         closes;
   } burst_t;
 
   logic live_q;
@@ -113,6 +119,11 @@ module tme_rd
 
   logic [RdStreams-1:0] beat_valid_q;
   rd_beat_t beat_q;
+
+  logic r_err;
+  logic [RdStreams-1:0] err_seen_q;
+  logic err_valid_q;
+  err_report_t err_q;
 
   // Out of reset one edge after rst_ni rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,6 +242,7 @@ module tme_rd
         ar_q.burst <= AxiBurstIncr;
         ar_q.cache <= ArCache;
         ar_q.prot <= 3'b000;
+        ar_burst_q.addr <= picked.req.addr[AxiAddrBits-1:SizeLog];
         ar_burst_q.tag <= picked.req.tag;
         ar_burst_q.first_beat <= '0;
 
@@ -247,6 +259,9 @@ module tme_rd
           tail_ar_q.burst <= AxiBurstIncr;
           tail_ar_q.cache <= ArCache;
           tail_ar_q.prot <= 3'b000;
+          tail_burst_q.addr <= {
+            picked.req.addr[AxiAddrBits-1:PageBits] + 1'b1, (PageBits - SizeLog)'(0)
+          };
           tail_burst_q.tag <= picked.req.tag;
           tail_burst_q.first_beat <= picked.head_beats;
           tail_burst_q.last_count <= tail_last;
@@ -345,13 +360,45 @@ module tme_rd
       beat_q.tag  <= r_burst.tag;
       beat_q.beat <= 5'(r_burst.first_beat + r_count);
       beat_q.last <= r_last_i && r_burst.closes;
-      beat_q.err  <= r_resp_i inside {AxiRespSlverr, AxiRespDecerr};
+      beat_q.err  <= r_err;
       beat_q.data <= r_data_wide;
     end
   end
 
   assign beat_valid_o = beat_valid_q;
   assign beat_o = beat_q;
+
+  // Error reports, one for the first error beat of each burst, dropped data included, a cycle
+  // after the beat like the beat itself
+  assign r_err = r_resp_i inside {AxiRespSlverr, AxiRespDecerr};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_seen_q  <= '0;
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= r_fire && r_err && !err_seen_q[r_stream];
+      if (r_fire) begin
+        err_seen_q[r_stream] <= !r_last_i && (err_seen_q[r_stream] || r_err);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      case (r_stream)
+        StreamBits'(IdSource): err_q.stream <= r_burst.tag[QpTagBit] ? ErrQp : ErrSource;
+        StreamBits'(IdStripL0): err_q.stream <= ErrStripL0;
+        StreamBits'(IdStripL1): err_q.stream <= ErrStripL1;
+        default: err_q.stream <= ErrFieldIn;
+      endcase
+      err_q.resp <= r_resp_i;
+      err_q.addr <= {r_burst.addr, SizeLog'(0)};
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
 
   assign idle_o = reserved_q == '0 && !(|front_valid) && !(|beat_valid_q);
 

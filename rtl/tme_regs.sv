@@ -12,22 +12,26 @@ module tme_regs
     parameter type apb_req_t = tme_pkg::apb_req_t,
     parameter type apb_rsp_t = tme_pkg::apb_rsp_t
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  apb_req_t                                 apb_req_i,
-    output apb_rsp_t                                 apb_rsp_o,
-    output logic                                     irq_o,
-    output job_t                                     job_o,
-    output logic                                     job_start_o,
-    output logic                                     abort_o,
-    output logic                                     busy_o,
-    output program_t                                 program_o,
-    input  logic     [Cfg.Lanes-1:0][           5:0] lambda_qp_i,
-    output logic     [Cfg.Lanes-1:0][LambdaBits-1:0] lambda_o,
-    input  logic                                     job_end_i,
-    input  logic                                     abort_done_i,
-    input  logic                                     marked_i,
-    input  logic                                     wr_err_i
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  apb_req_t                                    apb_req_i,
+    output apb_rsp_t                                    apb_rsp_o,
+    output logic                                        irq_o,
+    output job_t                                        job_o,
+    output logic                                        job_start_o,
+    output logic                                        abort_o,
+    output logic                                        busy_o,
+    output program_t                                    program_o,
+    input  logic        [Cfg.Lanes-1:0][           5:0] lambda_qp_i,
+    output logic        [Cfg.Lanes-1:0][LambdaBits-1:0] lambda_o,
+    input  logic                                        job_end_i,
+    input  logic                                        abort_done_i,
+    input  logic                                        marked_i,
+    input  logic                                        budget_stop_i,
+    input  logic                                        rd_err_valid_i,
+    input  err_report_t                                 rd_err_i,
+    input  logic                                        wr_err_valid_i,
+    input  err_report_t                                 wr_err_i
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -35,7 +39,7 @@ module tme_regs
   localparam int unsigned StepWords = NumPrograms * StepsPerProgram * 2;
   localparam int unsigned StepAddrBits = $clog2(StepWords);
   localparam int unsigned FetchBits = $clog2(StepsPerProgram * 2);
-  localparam int unsigned NumInt = 6;
+  localparam int unsigned NumInt = 7;
   localparam logic [31:0] IdValue = 32'h544D_4530;
   localparam logic [3:0] QueueFull = 4'(QueueDepth);
 
@@ -50,6 +54,10 @@ module tme_regs
   localparam logic [9:0] WordRejectInfo = 10'h007;
   localparam logic [9:0] WordAbortInfo = 10'h008;
   localparam logic [9:0] WordPush = 10'h009;
+  localparam logic [9:0] WordCycles = 10'h00A;
+  localparam logic [9:0] WordBudgetInfo = 10'h00B;
+  localparam logic [9:0] WordErrAddr = 10'h00C;
+  localparam logic [9:0] WordErrInfo = 10'h00D;
   localparam logic [9:0] WordStage = 10'h010;
   localparam logic [9:0] WordStageFme = 10'h021;
   localparam logic [9:0] WordShadow = 10'h030;
@@ -63,8 +71,9 @@ module tme_regs
   localparam int unsigned IntWriteError = 3;
   localparam int unsigned IntOverflow = 4;
   localparam int unsigned IntAbortDone = 5;
+  localparam int unsigned IntBudgetStop = 6;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SelNone,
     SelId,
     SelBuild,
@@ -76,6 +85,10 @@ module tme_regs
     SelRejectInfo,
     SelAbortInfo,
     SelPush,
+    SelCycles,
+    SelBudgetInfo,
+    SelErrAddr,
+    SelErrInfo,
     SelStage,
     SelShadow,
     SelLambda,
@@ -239,14 +252,15 @@ module tme_regs
   logic [NumInt-1:0] int_set;
   logic [NumInt-1:0] int_clear;
   logic irq_q;
-  logic [TagBits-1:0] done_tag_q;
-  logic [15:0] done_marked_q;
+  logic [31:0] done_info;
+  logic [31:0] cycles;
+  logic [31:0] budget_info;
+  logic [31:0] err_addr;
+  logic [31:0] err_info;
   logic [TagBits-1:0] reject_tag_q;
   reject_e reject_reason_q;
   logic [TagBits-1:0] abort_tag_q;
   logic abort_stopped_q;
-  logic [15:0] marked_count_q;
-  logic [15:0] marked_total;
 
   // Job state
   logic running_q;
@@ -339,6 +353,10 @@ module tme_regs
           WordRejectInfo: sel = SelRejectInfo;
           WordAbortInfo: sel = SelAbortInfo;
           WordPush: sel = SelPush;
+          WordCycles: sel = SelCycles;
+          WordBudgetInfo: sel = SelBudgetInfo;
+          WordErrAddr: sel = SelErrAddr;
+          WordErrInfo: sel = SelErrInfo;
           default: sel = SelNone;
         endcase
       end
@@ -368,7 +386,11 @@ module tme_regs
       };
       SelIntStatus: read_value = 32'(int_status_q);
       SelIntEnable: read_value = 32'(int_enable_q);
-      SelDoneInfo: read_value = {done_marked_q, done_tag_q};
+      SelDoneInfo: read_value = done_info;
+      SelCycles: read_value = cycles;
+      SelBudgetInfo: read_value = budget_info;
+      SelErrAddr: read_value = err_addr;
+      SelErrInfo: read_value = err_info;
       SelRejectInfo: read_value = {12'b0, reject_reason_q, reject_tag_q};
       SelAbortInfo: read_value = {15'b0, abort_stopped_q, abort_tag_q};
       SelStage: begin
@@ -392,7 +414,8 @@ module tme_regs
     error = 1'b0;
     case (sel)
       SelNone: error = 1'b1;
-      SelId, SelBuild, SelStatus, SelDoneInfo, SelRejectInfo, SelAbortInfo, SelShadow:
+      SelId, SelBuild, SelStatus, SelDoneInfo, SelRejectInfo, SelAbortInfo, SelShadow, SelCycles,
+          SelBudgetInfo, SelErrAddr, SelErrInfo:
       error = apb_req_i.pwrite;
       SelLambda, SelStep: error = apb_req_i.pwrite && (running_next || count_next != '0);
       SelPush: error = apb_req_i.pwrite && (4'(count_next) == QueueFull);
@@ -658,29 +681,35 @@ module tme_regs
   assign abort_o = (abort_hit && !job_start_q) || abort_late_q;
   assign busy_o = running_q;
 
-  // Job reports
-  assign marked_total = (marked_i && marked_count_q != 16'hFFFF) ? marked_count_q + 1'b1 :
-      marked_count_q;
+  // Job statistics and error capture
+  tme_regs_stats u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_job),
+      .running_i     (running_q),
+      .done_i        (job_done),
+      .tag_i         (job_q.tag),
+      .marked_i      (marked_i),
+      .budget_stop_i (budget_stop_i),
+      .rd_err_valid_i(rd_err_valid_i),
+      .rd_err_i      (rd_err_i),
+      .wr_err_valid_i(wr_err_valid_i),
+      .wr_err_i      (wr_err_i),
+      .done_info_o   (done_info),
+      .cycles_o      (cycles),
+      .budget_info_o (budget_info),
+      .err_addr_o    (err_addr),
+      .err_info_o    (err_info)
+  );
 
+  // Reject and abort reports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      marked_count_q <= '0;
-      done_tag_q <= '0;
-      done_marked_q <= '0;
       reject_tag_q <= '0;
       reject_reason_q <= RejNone;
       abort_tag_q <= '0;
       abort_stopped_q <= 1'b0;
     end else begin
-      if (start_job) begin
-        marked_count_q <= '0;
-      end else if (running_q) begin
-        marked_count_q <= marked_total;
-      end
-      if (job_done) begin
-        done_tag_q <= job_q.tag;
-        done_marked_q <= marked_total;
-      end
       if (reject_job) begin
         reject_tag_q <= cand_q.tag;
         reject_reason_q <= val_reason_q;
@@ -701,9 +730,10 @@ module tme_regs
     int_set[IntDone] = job_done;
     int_set[IntRejected] = reject_job;
     int_set[IntMarked] = marked_i;
-    int_set[IntWriteError] = wr_err_i;
+    int_set[IntWriteError] = wr_err_valid_i;
     int_set[IntOverflow] = push_refused;
     int_set[IntAbortDone] = abort_miss || drain_done;
+    int_set[IntBudgetStop] = budget_stop_i;
     int_clear = (access_write && sel_q == SelIntStatus) ? apb_req_i.pwdata[NumInt-1:0] : '0;
     int_status_d = (int_status_q & ~int_clear) | int_set;
   end

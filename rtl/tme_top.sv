@@ -50,6 +50,10 @@ module tme_top
   logic                                                                     abort_done;
   logic                                                                     marked_record;
   logic                                                                     write_error;
+  err_report_t                                                              write_report;
+  logic                                                                     budget_record;
+  logic                                                                     read_error;
+  err_report_t                                                              read_report;
   logic         [               Lanes-1:0][            5:0]                 lambda_qp;
   logic         [               Lanes-1:0][ LambdaBits-1:0]                 lambda;
 
@@ -160,8 +164,12 @@ module tme_top
       .lambda_o    (lambda),
       .job_end_i   (job_end),
       .abort_done_i(abort_done),
-      .marked_i    (marked_record),
-      .wr_err_i    (write_error)
+      .marked_i      (marked_record),
+      .budget_stop_i (budget_record),
+      .rd_err_valid_i(read_error),
+      .rd_err_i      (read_report),
+      .wr_err_valid_i(write_error),
+      .wr_err_i      (write_report)
   );
 
   // The abort pulse comes straight from an APB write and reaches every unit, so we register it
@@ -194,6 +202,8 @@ module tme_top
       .r_last_i    (axi_rsp_i.r.last),
       .r_valid_i   (axi_rsp_i.r_valid),
       .r_ready_o   (axi_req_o.r_ready),
+      .err_valid_o (read_error),
+      .err_o       (read_report),
       .drop_i      (abort),
       .idle_o      (rd_idle)
   );
@@ -556,6 +566,8 @@ module tme_top
       .job_end_o    (out_job_end),
       .marked_o     (marked_record),
       .wr_err_o     (write_error),
+      .wr_err_report_o(write_report),
+      .budget_stop_o(budget_record),
       .idle_o       (out_idle)
   );
 

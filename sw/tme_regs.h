@@ -13,6 +13,10 @@
 #define TME_REJECT_INFO 0x01Cu
 #define TME_ABORT_INFO 0x020u
 #define TME_PUSH 0x024u
+#define TME_CYCLES 0x028u
+#define TME_BUDGET_INFO 0x02Cu
+#define TME_ERR_ADDR 0x030u
+#define TME_ERR_INFO 0x034u
 
 /* Staging set of the next job */
 #define TME_JOB_SIZE 0x040u
@@ -82,7 +86,8 @@
 #define TME_INT_WRITE_ERROR (1u << 3)
 #define TME_INT_OVERFLOW (1u << 4)
 #define TME_INT_ABORT_DONE (1u << 5)
-#define TME_INT_ALL 0x0000003Fu
+#define TME_INT_BUDGET_STOP (1u << 6)
+#define TME_INT_ALL 0x0000007Fu
 
 /* DONE_INFO */
 #define TME_DONE_TAG_MASK 0x0000FFFFu
@@ -112,6 +117,26 @@
 #define TME_ABORT_INFO_TAG_MASK 0x0000FFFFu
 #define TME_ABORT_INFO_TAG_SHIFT 0
 #define TME_ABORT_INFO_STOPPED (1u << 16)
+
+/* BUDGET_INFO, records of the last completed job with a budget stop in any lane */
+#define TME_BUDGET_COUNT_MASK 0x0000FFFFu
+
+/* ERR_INFO, first error response of the running or last job; ERR_ADDR holds its burst address */
+#define TME_ERR_CAPTURED (1u << 0)
+#define TME_ERR_STREAM_MASK 0x0000000Eu
+#define TME_ERR_STREAM_SHIFT 1
+#define TME_ERR_RESP_MASK 0x00000030u
+#define TME_ERR_RESP_SHIFT 4
+#define TME_ERR_TAG_MASK 0xFFFF0000u
+#define TME_ERR_TAG_SHIFT 16
+
+/* Streams of ERR_INFO */
+#define TME_ERR_SOURCE 0u
+#define TME_ERR_QP 1u
+#define TME_ERR_STRIP_L0 2u
+#define TME_ERR_STRIP_L1 3u
+#define TME_ERR_FIELD_IN 4u
+#define TME_ERR_FIELD_OUT 5u
 
 /* JOB_SIZE, in samples */
 #define TME_JOB_WIDTH_MASK 0x00001FFFu

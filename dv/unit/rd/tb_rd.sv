@@ -12,6 +12,7 @@ module tb_rd #(
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned HalfPeriod = 5;
   localparam longint unsigned MaxCycles = 400_000;
+  localparam int unsigned QpTag = 15;
 
   typedef struct {
     logic [15:0] tag;
@@ -25,13 +26,18 @@ module tb_rd #(
     logic [31:0] addr;
     int          len;
     int          half;
+    int          qp;
   } exp_ar_t;
 
+  // qp is 1 for a QP read on ID 0, 0 otherwise, and -1 for a burst that went out during a drop,
+  // whose request the scoreboard has forgotten. err_seen marks a burst that has answered an error.
   typedef struct {
     logic [31:0] addr;
     int          len;
     int          beat;
     longint      ready_at;
+    int          qp;
+    bit          err_seen;
   } slave_burst_t;
 
   // DUT ports
@@ -53,6 +59,8 @@ module tb_rd #(
   logic                            r_ready;
   logic                            drop;
   logic                            idle;
+  logic                            err_valid;
+  err_report_t                     err;
 
   // Knobs, in percent and cycles
   int                              ar_ready_pct;
@@ -96,6 +104,12 @@ module tb_rd #(
   int                              beats_checked;
   int                              beats_flushed;
   int                              error_beats;
+  int                              reports_checked;
+  int                              qp_reports;
+  int                              ar_qp;
+  bit                              want_report;
+  err_report_t                     want_err;
+  int                              want_qp;
   int                              splits;
   int                              ar_count;
   bit                              measuring;
@@ -121,6 +135,8 @@ module tb_rd #(
       .r_last_i    (r_last),
       .r_valid_i   (r_valid),
       .r_ready_o   (r_ready),
+      .err_valid_o (err_valid),
+      .err_o       (err),
       .drop_i      (drop),
       .idle_o      (idle)
   );
@@ -166,7 +182,9 @@ module tb_rd #(
     int start;
     int head;
     int beats;
+    int qp;
     beats = int'(request.beats);
+    qp = (stream == IdSource) && request.tag[QpTag];
     for (int i = 0; i < beats; i++) begin
       exp_beats[stream].push_back('{tag: request.tag, beat: i, last: i == beats - 1,
                                   addr: request.addr + 32'(i * BusBytes)});
@@ -177,12 +195,12 @@ module tb_rd #(
     start = int'(request.addr[11:0]);
     if (start + beats * BusBytes > PageBytes) begin
       head = (PageBytes - start) / BusBytes;
-      exp_ars[stream].push_back('{addr: request.addr, len: head - 1, half: 1});
+      exp_ars[stream].push_back('{addr: request.addr, len: head - 1, half: 1, qp: qp});
       exp_ars[stream].push_back('{addr: {request.addr[31:12] + 20'd1, 12'd0},
-                                len: beats - head - 1, half: 2});
+                                len: beats - head - 1, half: 2, qp: qp});
       splits++;
     end else begin
-      exp_ars[stream].push_back('{addr: request.addr, len: beats - 1, half: 0});
+      exp_ars[stream].push_back('{addr: request.addr, len: beats - 1, half: 0, qp: qp});
     end
   endfunction
 
@@ -269,6 +287,7 @@ module tb_rd #(
     int id;
     exp_ar_t want;
     id = int'(ar.id);
+    ar_qp = -1;
     if (ar.burst != AxiBurstIncr || int'(ar.size) != $clog2(
             BusBytes
         ) || ar.cache != 4'b0011 || ar.prot != 3'b000) begin
@@ -301,6 +320,7 @@ module tb_rd #(
       return;
     end
     want = exp_ars[id].pop_front();
+    ar_qp = want.qp;
     if (ar.addr != want.addr || int'(ar.len) != want.len) begin
       fail($sformatf(
            "ID %0d: AR at %h len %0d, want %h len %0d", id, ar.addr, ar.len, want.addr, want.len));
@@ -314,6 +334,51 @@ module tb_rd #(
     second_due = (want.half == 1) ? id : -1;
   endtask
 
+  // Error report expected a cycle after a beat taken this cycle: the first error beat of each burst
+  // gives the burst's address, and ID 0 names the QP map or the source
+  function automatic void expect_report(int id, slave_burst_t head);
+    want_report = r_resp != AxiRespOkay && !head.err_seen;
+    want_err.resp = r_resp;
+    want_err.addr = head.addr;
+    want_qp = head.qp;
+    case (id)
+      0: want_err.stream = (head.qp > 0) ? ErrQp : ErrSource;
+      1: want_err.stream = ErrStripL0;
+      2: want_err.stream = ErrStripL1;
+      default: want_err.stream = ErrFieldIn;
+    endcase
+  endfunction
+
+  task automatic check_report();
+    bit stream_ok;
+    if (err_valid !== want_report) begin
+      fail($sformatf(
+           "burst at %h response %0d: error report %b, want %b",
+           want_err.addr,
+           want_err.resp,
+           err_valid,
+           want_report
+           ));
+    end else if (want_report) begin
+      stream_ok = err.stream == want_err.stream;
+      if (want_qp < 0) stream_ok = err.stream inside {ErrSource, ErrQp};
+      if (!stream_ok || err.addr !== want_err.addr || err.resp !== want_err.resp) begin
+        fail($sformatf(
+             "burst at %h: report stream %0d address %h response %0d, want stream %0d response %0d",
+             want_err.addr,
+             err.stream,
+             err.addr,
+             err.resp,
+             want_err.stream,
+             want_err.resp
+             ));
+      end
+      reports_checked++;
+      if (err.stream == ErrQp) qp_reports++;
+    end
+    want_report = 1'b0;
+  endtask
+
   // Slave: AR acceptance and R beats, with latency, reordering and interleaving
   task automatic slave_step();
     int candidates[$];
@@ -324,7 +389,8 @@ module tb_rd #(
 
     if (ar_valid && ar_ready) begin
       bursts[ar.id[1:0]].push_back('{addr: ar.addr, len: int'(ar.len), beat: 0,
-                                   ready_at: cycle + longint'($urandom_range(lat_max, lat_min))});
+                                   ready_at: cycle + longint'($urandom_range(lat_max, lat_min)),
+                                   qp: ar_qp, err_seen: 1'b0});
       in_flight++;
       ar_count++;
       if (in_flight > Limit) fail($sformatf("%0d bursts in flight", in_flight));
@@ -332,9 +398,12 @@ module tb_rd #(
     end
     ar_ready <= $urandom_range(99) < ar_ready_pct;
 
+    check_report();
     if (r_valid && r_ready) begin
       id   = int'(r_id);
       head = bursts[id].pop_front();
+      expect_report(id, head);
+      if (r_resp != AxiRespOkay) head.err_seen = 1'b1;
       if (head.beat == head.len) begin
         in_flight--;
       end else begin
@@ -403,6 +472,7 @@ module tb_rd #(
     in_flight = 0;
     dropping = 1'b0;
     held_ar_valid = 1'b0;
+    want_report = 1'b0;
   endfunction
 
   // One step per clock edge, plus the edges of rst_n
@@ -464,8 +534,10 @@ module tb_rd #(
   end
 
   // Stimulus helpers
+  // Tag bit 15 marks half of the ID 0 requests as QP map reads
   function automatic logic [15:0] next_tag(int stream);
     tag_count[stream]++;
+    if (stream == IdSource) return {1'($urandom), 1'b0, 14'(tag_count[stream])};
     return {2'(stream), 14'(tag_count[stream])};
   endfunction
 
@@ -765,11 +837,16 @@ module tb_rd #(
            ));
     end
     if (requests == 0 || beats_checked == 0) fail("no traffic");
+    if (errors_on && (reports_checked == 0 || qp_reports == 0)) begin
+      fail($sformatf("%0d error reports, %0d of the QP map", reports_checked, qp_reports));
+    end
     $display("tb_rd %s %s: %0d requests (%0d split, %0d discarded), %0d bursts, peak %0d in flight",
              Large ? "large" : "small", scenario, requests, splits, discarded, ar_count,
              peak_in_flight);
     $display("tb_rd %s %s: %0d beats checked (%0d with errors), %0d dropped, %0d cycles",
              Large ? "large" : "small", scenario, beats_checked, error_beats, beats_flushed, cycle);
+    $display("tb_rd %s %s: %0d error reports checked, %0d of the QP map", Large ? "large" : "small",
+             scenario, reports_checked, qp_reports);
     if (errors != 0) $fatal(1, "tb_rd: FAIL with %0d errors", errors);
     $display("tb_rd: PASS");
     $finish;

@@ -26,6 +26,10 @@ module tb_regs #(
   localparam logic [11:0] RegRejectInfo = 12'h01C;
   localparam logic [11:0] RegAbortInfo = 12'h020;
   localparam logic [11:0] RegPush = 12'h024;
+  localparam logic [11:0] RegCycles = 12'h028;
+  localparam logic [11:0] RegBudgetInfo = 12'h02C;
+  localparam logic [11:0] RegErrAddr = 12'h030;
+  localparam logic [11:0] RegErrInfo = 12'h034;
   localparam logic [11:0] RegStage = 12'h040;
   localparam logic [11:0] RegShadow = 12'h0C0;
   localparam logic [11:0] RegLambda = 12'h200;
@@ -60,6 +64,8 @@ module tb_regs #(
   localparam int IntWriteError = 3;
   localparam int IntOverflow = 4;
   localparam int IntAbortDone = 5;
+  localparam int IntBudgetStop = 6;
+  localparam logic [31:0] IntAll = 32'h7F;
 
   // DUT ports
   logic clk = 1'b0;
@@ -78,6 +84,10 @@ module tb_regs #(
   logic abort_done;
   logic marked;
   logic wr_err;
+  err_report_t wr_report;
+  logic rd_err;
+  err_report_t rd_report;
+  logic budget_stop;
 
   always #5 clk = ~clk;
 
@@ -98,8 +108,12 @@ module tb_regs #(
       .lambda_o    (lambda),
       .job_end_i   (job_end),
       .abort_done_i(abort_done),
-      .marked_i    (marked),
-      .wr_err_i    (wr_err)
+      .marked_i      (marked),
+      .budget_stop_i (budget_stop),
+      .rd_err_valid_i(rd_err),
+      .rd_err_i      (rd_report),
+      .wr_err_valid_i(wr_err),
+      .wr_err_i      (wr_report)
   );
 
   // Test state
@@ -355,7 +369,7 @@ module tb_regs #(
   endtask
 
   task automatic clear_int();
-    write_reg(RegIntStatus, 32'h3F, 1'b0);
+    write_reg(RegIntStatus, IntAll, 1'b0);
   endtask
 
   // Checks of a job that has just started
@@ -440,6 +454,8 @@ module tb_regs #(
     end
   endtask
 
+  localparam logic [11:0] StatsRegs[4] = '{RegCycles, RegBudgetInfo, RegErrAddr, RegErrInfo};
+
   // Reset values and access types
   task automatic test_reset_values();
     expect_reg(RegId, 32'h544D_4530);
@@ -452,6 +468,10 @@ module tb_regs #(
     expect_reg(RegRejectInfo, 32'h0);
     expect_reg(RegAbortInfo, 32'h0);
     expect_reg(RegPush, 32'h0);
+    expect_reg(RegCycles, 32'h0);
+    expect_reg(RegBudgetInfo, 32'h0);
+    expect_reg(RegErrAddr, 32'h0);
+    expect_reg(RegErrInfo, 32'h0);
     for (int k = 0; k < StageWords; k++) begin
       expect_reg(RegStage + 12'(4 * k), 32'h0);
       expect_reg(RegShadow + 12'(4 * k), 32'h0);
@@ -467,7 +487,7 @@ module tb_regs #(
     logic [31:0] value;
     bit slverr;
     logic [11:0] unmapped[] = '{
-        12'h028,
+        12'h038,
         12'h03C,
         12'h088,
         12'h0BC,
@@ -490,7 +510,7 @@ module tb_regs #(
       expect_reg(RegStage + 12'(4 * k), value & StageMask[k]);
     end
     write_reg(RegIntEnable, 32'hFFFF_FFFF, 1'b0);
-    expect_reg(RegIntEnable, 32'h3F);
+    expect_reg(RegIntEnable, IntAll);
     write_reg(RegIntEnable, 32'h0, 1'b0);
     for (int q = 0; q < NumQp; q++) begin
       value = $urandom();
@@ -518,6 +538,10 @@ module tb_regs #(
     expect_reg(RegRejectInfo, 32'h0);
     write_reg(RegAbortInfo, 32'hFFFF_FFFF, 1'b1);
     expect_reg(RegAbortInfo, 32'h0);
+    foreach (StatsRegs[i]) begin
+      write_reg(StatsRegs[i], 32'hFFFF_FFFF, 1'b1);
+      expect_reg(StatsRegs[i], 32'h0);
+    end
     for (int k = 0; k < StageWords; k++) begin
       write_reg(RegShadow + 12'(4 * k), 32'hFFFF_FFFF, 1'b1);
       expect_reg(RegShadow + 12'(4 * k), 32'h0);
@@ -1116,6 +1140,236 @@ module tb_regs #(
     clear_int();
   endtask
 
+  // The write report names its stream even when no error is reported
+  localparam err_report_t IdleReport = '{stream: ErrFieldOut, resp: AxiRespOkay, addr: '0};
+
+  // Start edge of the running job: the edge after which busy is first seen high
+  longint busy_edge = -1;
+
+  // Push a valid job with this tag while idle, and wait until it runs
+  task automatic run_job(input int tag);
+    logic [31:0] words[StageWords];
+    check(!busy, $sformatf("busy ahead of job %0d", tag));
+    valid_job(words, tag, 0);
+    write_stage(words);
+    write_reg(RegPush, 32'h0, 1'b0);
+    for (int n = 0; n < 60 && !busy; n++) @(negedge clk);
+    busy_edge = cycle;
+    check(busy && job.tag == 16'(tag), $sformatf("job %0d did not start", tag));
+  endtask
+
+  // One report of each engine in the same cycle, either of them optional
+  task automatic drive_errors(input bit read, input err_report_t read_report, input bit write,
+                              input err_report_t write_report);
+    @(negedge clk);
+    rd_err = read;
+    rd_report = read_report;
+    wr_err = write;
+    wr_report = write_report;
+    @(negedge clk);
+    rd_err = 1'b0;
+    wr_err = 1'b0;
+    rd_report = '0;
+    wr_report = IdleReport;
+  endtask
+
+  function automatic err_report_t random_report(input bit write);
+    err_report_t report;
+    report.stream = write ? ErrFieldOut : err_stream_e'($urandom_range(0, 4));
+    report.resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
+    report.addr = $urandom();
+    return report;
+  endfunction
+
+  task automatic expect_error(input err_report_t report, input int tag);
+    expect_reg(RegErrAddr, report.addr);
+    expect_reg(RegErrInfo, {16'(tag), 10'b0, report.resp, 3'(report.stream), 1'b1});
+  endtask
+
+  task automatic expect_no_error();
+    expect_reg(RegErrAddr, 32'h0);
+    expect_reg(RegErrInfo, 32'h0);
+  endtask
+
+  // CYCLES and BUDGET_INFO of completed jobs only, and budget stop interrupts
+  task automatic test_job_statistics();
+    logic [31:0] data;
+    logic [31:0] words[StageWords];
+    logic [31:0] cycles;
+    bit slverr;
+    longint done_edge;
+
+    simple_program(0);
+    clear_int();
+
+    // Budget stops while the job runs, the last one in the cycle of its end
+    read_reg(RegCycles, cycles);
+    run_job(800);
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'h0);
+    repeat (3) pulse(budget_stop);
+    read_reg(RegIntStatus, data);
+    check(data == (32'h1 << IntBudgetStop), $sformatf("INT_STATUS 0x%08x after budget stops", data));
+    wait_cycles($urandom_range(5, 200));
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'h0);
+    @(negedge clk);
+    job_end = 1'b1;
+    budget_stop = 1'b1;
+    @(negedge clk);
+    job_end = 1'b0;
+    budget_stop = 1'b0;
+    done_edge = cycle;
+    cycles = 32'(done_edge - busy_edge);
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'd4);
+    expect_reg(RegDoneInfo, 32'h0000_0320);
+
+    // A running, an aborted and a rejected job leave the figures alone
+    run_job(801);
+    pulse(budget_stop);
+    wait_cycles(50);
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'd4);
+    write_reg(RegAbort, 32'h0000_0321, 1'b0);
+    wait_cycles(3);
+    pulse(budget_stop);
+    pulse(abort_done);
+    wait_cycles(2);
+    check(!busy, "aborted job still busy");
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'd4);
+    valid_job(words, 802, 0);
+    words[3] = 32'h0;
+    push_and_judge(words, 7, 1'b0);
+    expect_reg(RegCycles, cycles);
+    expect_reg(RegBudgetInfo, 32'd4);
+
+    // A job of one cycle: its end meets the first cycle in which it runs
+    run_job(803);
+    job_end = 1'b1;
+    @(negedge clk);
+    job_end = 1'b0;
+    done_edge = cycle;
+    check(done_edge - busy_edge == 1, $sformatf("job of %0d cycles", done_edge - busy_edge));
+    expect_reg(RegCycles, 32'd1);
+    expect_reg(RegBudgetInfo, 32'h0);
+
+    // Both counts saturate
+    run_job(804);
+    @(negedge clk);
+    budget_stop = 1'b1;
+    repeat (70000) @(negedge clk);
+    budget_stop = 1'b0;
+    dut.u_stats.cycle_count_q = 32'hFFFF_FF00;
+    wait_cycles(300);
+    pulse(job_end);
+    expect_reg(RegCycles, 32'hFFFF_FFFF);
+    expect_reg(RegBudgetInfo, 32'h0000_FFFF);
+
+    // Budget stop interrupt: enable, and a clear meeting a new event
+    clear_int();
+    write_reg(RegIntEnable, 32'h1 << IntBudgetStop, 1'b0);
+    pulse(budget_stop);
+    wait_cycles(1);
+    check(irq, "no irq from a budget stop");
+    fork
+      apb(RegIntStatus, 1'b1, IntAll, data, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        budget_stop = 1'b1;
+        @(negedge clk);
+        budget_stop = 1'b0;
+      end
+    join
+    expect_reg(RegIntStatus, 32'h1 << IntBudgetStop);
+    clear_int();
+    wait_cycles(1);
+    check(!irq, "irq after the budget stop was cleared");
+    write_reg(RegIntEnable, 32'h0, 1'b0);
+  endtask
+
+  // First error response of a job, read preferred in a tie
+  task automatic test_error_capture();
+    err_report_t first;
+    err_report_t other;
+
+    simple_program(0);
+    clear_int();
+
+    // Nothing is captured while idle
+    drive_errors(1'b1, random_report(1'b0), 1'b1, random_report(1'b1));
+    expect_no_error();
+
+    // A write error first, then later errors change nothing, also after the end
+    run_job(820);
+    expect_no_error();
+    wait_cycles($urandom_range(1, 30));
+    first = random_report(1'b1);
+    drive_errors(1'b0, '0, 1'b1, first);
+    expect_error(first, 820);
+    drive_errors(1'b1, random_report(1'b0), 1'b0, '0);
+    drive_errors(1'b1, random_report(1'b0), 1'b1, random_report(1'b1));
+    expect_error(first, 820);
+    pulse(job_end);
+    expect_error(first, 820);
+
+    // The next start clears both, and a read and a write in one cycle give the read
+    run_job(821);
+    expect_no_error();
+    first = random_report(1'b0);
+    other = random_report(1'b1);
+    drive_errors(1'b1, first, 1'b1, other);
+    expect_error(first, 821);
+    pulse(job_end);
+
+    // Errors of the last cycle of a job and of the cycle after it count, later ones do not
+    run_job_end_with_error(822, 0);
+    run_job_end_with_error(825, 1);
+    run_job_end_with_error(826, 2);
+
+    // Errors during an abort drain count and are kept after it
+    run_job(823);
+    write_reg(RegAbort, 32'h0000_0337, 1'b0);
+    wait_cycles(2);
+    check(busy, "drain ended early");
+    first = random_report($urandom_range(0, 1));
+    drive_errors(first.stream != ErrFieldOut, first, first.stream == ErrFieldOut, first);
+    pulse(abort_done);
+    expect_error(first, 823);
+    wait_cycles(5);
+    expect_error(first, 823);
+    run_job(824);
+    expect_no_error();
+    pulse(job_end);
+    expect_no_error();
+    clear_int();
+  endtask
+
+  // A write error report that comes this many cycles after the cycle of the job end. The reports
+  // come a cycle after their response, so one cycle late still belongs to the job.
+  task automatic run_job_end_with_error(input int tag, input int late);
+    err_report_t report;
+    run_job(tag);
+    report = random_report(1'b1);
+    @(negedge clk);
+    job_end = 1'b1;
+    repeat (late) begin
+      @(negedge clk);
+      job_end = 1'b0;
+    end
+    wr_err = 1'b1;
+    wr_report = report;
+    @(negedge clk);
+    job_end = 1'b0;
+    wr_err = 1'b0;
+    wr_report = IdleReport;
+    check(!busy, "job did not end");
+    if (late <= 1) expect_error(report, tag);
+    else expect_no_error();
+  endtask
+
   // Lambda lookup, one cycle per lane
   task automatic test_lambda();
     for (int n = 0; n < 200; n++) begin
@@ -1149,7 +1403,9 @@ module tb_regs #(
 
   task automatic test_first_access();
     logic [31:0] data;
+    logic [31:0] cycles_before;
     bit slverr;
+    read_reg(RegCycles, cycles_before);
     reset_cycle(3);
 
     // Setup phase in the first cycle after the reset rises
@@ -1183,6 +1439,21 @@ module tb_regs #(
     req.penable <= 1'b0;
     expect_reg(RegIntEnable, 32'h15);
     write_reg(RegIntEnable, 32'h0, 1'b0);
+
+    // A read of a job statistic in the first cycle after reset, which clears it
+    check(cycles_before != 0, "no job statistics ahead of the reset");
+    reset_cycle(2);
+    req.psel = 1'b1;
+    req.penable = 1'b0;
+    req.paddr = RegCycles;
+    req.pwrite = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    req.penable = 1'b1;
+    @(posedge clk);
+    check(rsp.pready && !rsp.pslverr && rsp.prdata == 32'h0, "first read of CYCLES after reset");
+    req.psel <= 1'b0;
+    req.penable <= 1'b0;
     apb(RegId, 1'b0, '0, data, slverr);
   endtask
 
@@ -1195,7 +1466,7 @@ module tb_regs #(
     // Tables, a running job and a queue, then reset in the middle of an access
     for (int p = 0; p < NumPrograms; p++) simple_program(p);
     write_reg(RegLambda, 32'h0000_7777, 1'b0);
-    write_reg(RegIntEnable, 32'h3F, 1'b0);
+    write_reg(RegIntEnable, IntAll, 1'b0);
     valid_job(words, 700, 0);
     write_stage(words);
     write_reg(RegPush, 32'h0, 1'b0);
@@ -1230,6 +1501,10 @@ module tb_regs #(
     abort_done = 1'b0;
     marked = 1'b0;
     wr_err = 1'b0;
+    wr_report = IdleReport;
+    rd_err = 1'b0;
+    rd_report = '0;
+    budget_stop = 1'b0;
     lambda_qp = '0;
     #1 rst_n = 1'b0;
     for (int w = 0; w < 256; w++) step_model[w] = '0;
@@ -1252,6 +1527,8 @@ module tb_regs #(
     test_push_race();
     test_abort();
     test_done_info();
+    test_job_statistics();
+    test_error_capture();
     test_first_access();
     test_reset_in_traffic();
 
