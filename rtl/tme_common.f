@@ -38,6 +38,9 @@ rtl/tme_fme_slot.sv
 rtl/tme_fme_load.sv
 rtl/tme_fme_track.sv
 rtl/tme_fme_final.sv
+rtl/tme_fme_table.sv
+rtl/tme_fme_issue.sv
+rtl/tme_fme_result.sv
 rtl/tme_fme.sv
 rtl/tme_bi_block.sv
 rtl/tme_bi.sv

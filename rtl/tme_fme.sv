@@ -67,15 +67,9 @@ module tme_fme
 );
 
   localparam int unsigned PusLane = Cfg.PusPerLane;
-  localparam int unsigned Shapes = Cfg.Amp ? 13 : 5;
   localparam int unsigned PerBuffer = MaxRegions / Slots;
   localparam int unsigned PatchDepth = 3 * PerBuffer;
   localparam int unsigned PatchAddrBits = $clog2(PatchDepth);
-  localparam int unsigned ResultDepth = 2 * PusLane;
-  localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
-  localparam int unsigned TableDepth = 4 * 128 + 2 * GroupCus;
-  localparam int unsigned TableAddrBits = $clog2(TableDepth);
-  localparam int unsigned FlagBits = $clog2(PusLane);
   localparam int unsigned MarkDepth = 8;
   localparam int unsigned LastGroup = Groups - 1;
   localparam int unsigned FlushCycles = 15;
@@ -111,33 +105,6 @@ module tme_fme
     cycle_tag_t cycle;
     slot_tag_t  slot;
   } tag_t;
-
-  // Group number to its place
-  function automatic group_id_t group_id(logic [4:0] n);
-    group_id_t id;
-    id = '{quarter: 3'd4, sub: 3'(n[0])};
-    for (int g = 2; g < Groups; g++) begin
-      if (n == 5'(g)) id = '{quarter: 3'((g - 2) / 5), sub: 3'((g - 2) % 5)};
-    end
-    return id;
-  endfunction
-
-  function automatic logic [1:0] group_buffer(logic [4:0] n);
-    logic [1:0] buffer;
-    buffer = '0;
-    for (int g = 0; g < Groups; g++) begin
-      if (n == 5'(g)) buffer = 2'(g % 3);
-    end
-    return buffer;
-  endfunction
-
-  function automatic logic group_final(logic [4:0] n);
-    return !is_split(group_kind(group_id(n)));
-  endfunction
-
-  function automatic logic [TableAddrBits-1:0] table_addr(group_id_t id, logic [3:0] cu);
-    return TableAddrBits'({id.quarter, id.sub, cu});
-  endfunction
 
   // Job state
   logic in_job_q;
@@ -313,237 +280,53 @@ module tme_fme
   assign out_tok_o = tok_q;
   assign out_info_o = info_q;
 
-  // Walk of the PU order while copying
-  logic [2:0] walk_unit_q;
-  logic [1:0] walk_level_q;
-  logic [3:0] walk_cu_q;
-  logic [3:0] walk_shape_q;
-  logic walk_last_shape;
-  logic walk_last_cu;
-  logic walk_last_level;
-
-  assign walk_last_shape = (walk_level_q == 2'd2) || walk_shape_q == 4'(Shapes - 1);
-  assign walk_last_cu = (walk_level_q == 2'd0) || (walk_level_q == 2'd1 && walk_cu_q == 4'd3) ||
-      walk_cu_q == 4'd15;
-  assign walk_last_level = (walk_unit_q == 3'd0) || walk_level_q == 2'd2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_unit_q  <= '0;
-      walk_level_q <= '0;
-      walk_cu_q    <= '0;
-      walk_shape_q <= '0;
-    end else if (accept) begin
-      walk_unit_q  <= '0;
-      walk_level_q <= '0;
-      walk_cu_q    <= '0;
-      walk_shape_q <= '0;
-    end else if (copy_valid_q) begin
-      if (!walk_last_shape) begin
-        walk_shape_q <= walk_shape_q + 1'b1;
-      end else begin
-        walk_shape_q <= '0;
-        if (!walk_last_cu) begin
-          walk_cu_q <= walk_cu_q + 1'b1;
-        end else begin
-          walk_cu_q <= '0;
-          if (!walk_last_level) begin
-            walk_level_q <= walk_level_q + 1'b1;
-          end else begin
-            walk_level_q <= '0;
-            walk_unit_q  <= walk_unit_q + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Split choice: least summed integer cost, ties to the lower split
-  imv_t copy_mv;
-  group_id_t walk_id;
-  logic [2:0] splits;
-  logic [2:0] pair;
-  logic [CostBits-1:0] first_cost_q;
-  imv_t first_mv_q;
-  logic [CostBits:0] least_q;
-  cu_entry_t chosen_q;
-  cu_entry_t chosen;
-  logic [CostBits:0] least;
-
-  assign copy_mv.x = ImvBits'(up_res_i.mv.x >>> 2);
-  assign copy_mv.y = ImvBits'(up_res_i.mv.y >>> 2);
-  assign walk_id = '{
-          quarter: (walk_unit_q == 3'd0) ? 3'd4 : walk_unit_q - 1'b1,
-          sub: {walk_level_q, 1'b0}
-      };
-  assign splits = (Cfg.Amp && job_i.amp) ? 3'd6 : 3'd2;
-  assign pair = 3'((walk_shape_q - 4'd1) >> 1);
-
-  logic [CostBits:0] pair_sum;
-
-  assign pair_sum = (CostBits + 1)'(first_cost_q) + (CostBits + 1)'(up_res_i.cost);
-
-  always_comb begin
-    chosen = chosen_q;
-    least  = least_q;
-    if (walk_shape_q != 4'd0 && !walk_shape_q[0] && pair < splits) begin
-      if (pair == 3'd0 || pair_sum < least_q) begin
-        least  = pair_sum;
-        chosen = '{split: pair, mv0: first_mv_q, mv1: copy_mv};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_cost_q <= '0;
-      first_mv_q <= '0;
-      least_q <= '0;
-      chosen_q <= '0;
-    end else if (copy_valid_q) begin
-      if (walk_shape_q[0]) begin
-        first_cost_q <= up_res_i.cost;
-        first_mv_q   <= copy_mv;
-      end
-      least_q  <= least;
-      chosen_q <= chosen;
-    end
-  end
-
-  // Table of the integer MVs of the PUs to refine, one word per CU of a group
-  logic table_wr_en;
-  logic [TableAddrBits-1:0] table_wr_addr;
-  cu_entry_t table_wr_data;
+  // PU walk, split choice and the table of group words
   logic table_rd_en;
-  logic [TableAddrBits-1:0] table_rd_addr;
+  group_id_t table_rd_id;
+  logic [3:0] table_rd_cu;
   cu_entry_t table_rd_data;
+  logic table_known;
 
-  always_comb begin
-    table_wr_en   = 1'b0;
-    table_wr_addr = table_addr(walk_id, walk_cu_q);
-    table_wr_data = '{split: 3'd0, mv0: copy_mv, mv1: '0};
-    if (copy_valid_q && (refine_q || bi_q)) begin
-      if (walk_shape_q == 4'd0) begin
-        table_wr_en = 1'b1;
-      end else if (walk_level_q != 2'd2 && walk_shape_q == 4'(Shapes - 1)) begin
-        table_wr_en = 1'b1;
-        table_wr_addr =
-            table_addr('{quarter: walk_id.quarter, sub: {walk_level_q, 1'b1}}, walk_cu_q);
-        table_wr_data = chosen;
-      end
-    end
-  end
-
-  tme_ram_1r1w #(
-      .Depth(TableDepth),
-      .Width($bits(cu_entry_t))
+  tme_fme_table #(
+      .Cfg(Cfg)
   ) u_table (
       .clk_i    (clk_i),
-      .wr_en_i  (table_wr_en),
-      .wr_addr_i(table_wr_addr),
-      .wr_data_i(table_wr_data),
+      .rst_ni   (rst_ni),
+      .amp_i    (job_i.amp),
+      .keep_i   (refine_q || bi_q),
+      .start_i  (accept),
+      .valid_i  (copy_valid_q),
+      .res_i    (up_res_i),
+      .done_i   (copy_done_q),
       .rd_en_i  (table_rd_en),
-      .rd_addr_i(table_rd_addr),
-      .rd_data_o(table_rd_data)
+      .rd_id_i  (table_rd_id),
+      .rd_cu_i  (table_rd_cu),
+      .rd_data_o(table_rd_data),
+      .known_o  (table_known)
   );
 
-  // Group buffers: fill the context, load the patches, run, write out, predict, free
+  // Group buffers and the issue to the slots
   logic refining;
   logic working;
-  logic [2:0] buffer_free_q;
-  logic [2:0] buffer_loaded_q;
-  group_ctx_t [2:0] ctx_q;
-  group_id_t [2:0] buffer_id_q;
-
-  typedef enum logic [1:0] {
-    FillIdle,
-    FillRead,
-    FillLoad
-  } fill_state_e;
-
-  fill_state_e fill_state_q;
-  logic [4:0] fill_group_q;
-  logic [1:0] fill_buffer;
-  group_id_t fill_id;
-  logic [4:0] fill_cu_q;
-  logic fill_data_q;
-  logic [3:0] fill_data_cu_q;
   logic load_start;
+  group_id_t load_id;
+  logic [1:0] load_buffer;
   logic [Slots-1:0] load_busy;
+  group_ctx_t [2:0] ctx;
+  logic [2:0] buffer_loaded;
+  group_id_t [2:0] buffer_id;
   logic free_pulse;
   logic [1:0] free_buffer;
+  qmv_t [1:0][GroupPus-1:0] best_mv;
+  logic [Slots-1:0] slot_valid;
+  logic [Slots-1:0][PatchAddrBits-1:0] slot_addr;
+  logic [Slots-1:0][5:0] slot_offset;
+  logic [Slots-1:0][3:0] slot_mask;
+  logic [Slots-1:0] slot_quad;
+  tag_t [Slots-1:0] slot_tag;
 
   assign refining = state_q == FmeRun && refine_q;
   assign working  = state_q == FmeRun && (refine_q || bi_q);
-
-  // A group's words are written once the copy has passed its last CU
-  logic fill_known;
-
-  always_comb begin
-    logic [2:0] unit;
-    unit = (fill_id.quarter == 3'd4) ? 3'd0 : fill_id.quarter + 1'b1;
-    fill_known = copy_done_q || walk_unit_q > unit ||
-        (walk_unit_q == unit && unit != 3'd0 && walk_level_q > fill_id.sub[2:1]);
-  end
-  assign fill_buffer = group_buffer(fill_group_q);
-  assign fill_id = group_id(fill_group_q);
-  assign table_rd_en = fill_state_q == FillRead && fill_cu_q < group_cus(group_kind(fill_id));
-  assign table_rd_addr = table_addr(fill_id, fill_cu_q[3:0]);
-  assign load_start = fill_state_q == FillRead && !table_rd_en && !fill_data_q && load_busy == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_state_q <= FillIdle;
-      fill_group_q <= '0;
-      fill_cu_q <= '0;
-      fill_data_q <= 1'b0;
-      fill_data_cu_q <= '0;
-      buffer_free_q <= '1;
-      buffer_loaded_q <= '0;
-      ctx_q <= '0;
-      buffer_id_q <= '0;
-    end else if (stop || accept) begin
-      fill_state_q <= FillIdle;
-      fill_group_q <= '0;
-      fill_data_q <= 1'b0;
-      buffer_free_q <= '1;
-      buffer_loaded_q <= '0;
-    end else begin
-      fill_data_q <= table_rd_en;
-      fill_data_cu_q <= fill_cu_q[3:0];
-      if (fill_data_q) ctx_q[fill_buffer][fill_data_cu_q] <= table_rd_data;
-      if (free_pulse) buffer_free_q[free_buffer] <= 1'b1;
-      case (fill_state_q)
-        FillIdle: begin
-          // Without refinement only the 2Nx2N groups are loaded, for their final pass
-          if (working && fill_group_q <= 5'(LastGroup) && !refine_q && !group_final(
-                  fill_group_q
-              )) begin
-            fill_group_q <= fill_group_q + 1'b1;
-          end else if (working && fill_group_q <= 5'(LastGroup) && buffer_free_q[fill_buffer] &&
-                       fill_known) begin
-            fill_state_q <= FillRead;
-            fill_cu_q <= '0;
-            buffer_free_q[fill_buffer] <= 1'b0;
-            buffer_loaded_q[fill_buffer] <= 1'b0;
-            buffer_id_q[fill_buffer] <= fill_id;
-          end
-        end
-        FillRead: begin
-          if (table_rd_en) fill_cu_q <= fill_cu_q + 1'b1;
-          if (load_start) fill_state_q <= FillLoad;
-        end
-        FillLoad: begin
-          if (load_busy == '0) begin
-            buffer_loaded_q[fill_buffer] <= 1'b1;
-            fill_group_q <= fill_group_q + 1'b1;
-            fill_state_q <= FillIdle;
-          end
-        end
-        default: fill_state_q <= FillIdle;
-      endcase
-    end
-  end
 
   // Final pass of a 2Nx2N group, which takes its slot cycles ahead of the running step
   logic final_busy;
@@ -553,179 +336,44 @@ module tme_fme
   logic [Slots-1:0][5:0] final_offset;
   tag_t [Slots-1:0] final_tag;
 
-  // Issue sequence: H0 H1 Q0 H2 Q1 .. H21 Q20 Q21
-  typedef enum logic [1:0] {
-    IssueIdle,
-    IssueStart,
-    IssueRun
-  } issue_state_e;
-
-  issue_state_e issue_state_q;
-  logic [4:0] half_next_q;
-  logic [4:0] quarter_next_q;
-  logic step_quarter_q;
-  logic step_set_q;
-  group_id_t step_id_q;
-  logic [1:0] step_buffer_q;
-  logic [3:0] pos_q;
-  logic [6:0] time_q;
-  logic [6:0] step_times;
-  logic [3:0] step_positions;
-  logic next_quarter;
-  logic [4:0] next_group;
-  logic next_ready;
-  logic all_issued;
-  qmv_t [GroupPus-1:0] center_q;
-  qmv_t [1:0][GroupPus-1:0] best_mv;
-  logic step_last;
-
-  assign all_issued = half_next_q > 5'(LastGroup) && quarter_next_q > 5'(LastGroup);
-  assign next_quarter = (step_quarter_q || half_next_q == 5'd1) ? half_next_q > 5'(LastGroup) :
-      1'b1;
-  assign next_group = next_quarter ? quarter_next_q : half_next_q;
-  // A quarter step waits until the final pass before it is issued, so the final MVs of a group
-  // are never overtaken by the next winners
-  assign next_ready = next_quarter ? !final_busy : (buffer_loaded_q[group_buffer(
-      next_group
-  )] && buffer_id_q[group_buffer(
-      next_group
-  )] == group_id(
-      next_group
-  ));
-  assign step_times = group_regions(Cfg, group_kind(step_id_q)) >> $clog2(Slots);
-  assign step_positions = step_quarter_q ? 4'(QuarterPositions) : 4'(HalfPositions);
-  assign step_last = pos_q == step_positions - 1'b1 && time_q == step_times - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_state_q <= IssueIdle;
-      half_next_q <= '0;
-      quarter_next_q <= '0;
-      step_quarter_q <= 1'b1;
-      step_set_q <= 1'b0;
-      step_id_q <= '0;
-      step_buffer_q <= '0;
-      pos_q <= '0;
-      time_q <= '0;
-      center_q <= '0;
-    end else if (stop || !refining) begin
-      issue_state_q <= IssueIdle;
-      half_next_q <= '0;
-      quarter_next_q <= '0;
-      step_quarter_q <= 1'b1;
-    end else begin
-      case (issue_state_q)
-        IssueIdle: begin
-          if (!all_issued && next_ready) begin
-            issue_state_q <= IssueStart;
-            step_quarter_q <= next_quarter;
-            step_set_q <= next_group[0];
-            step_id_q <= group_id(next_group);
-            step_buffer_q <= group_buffer(next_group);
-            if (next_quarter) quarter_next_q <= quarter_next_q + 1'b1;
-            else half_next_q <= half_next_q + 1'b1;
-          end
-        end
-        IssueStart: begin
-          issue_state_q <= IssueRun;
-          center_q <= best_mv[step_set_q];
-          pos_q <= '0;
-          time_q <= '0;
-        end
-        IssueRun: begin
-          if (!final_issue) begin
-            if (time_q == step_times - 1'b1) begin
-              time_q <= '0;
-              pos_q  <= pos_q + 1'b1;
-            end else begin
-              time_q <= time_q + 1'b1;
-            end
-            if (step_last) issue_state_q <= IssueIdle;
-          end
-        end
-        default: issue_state_q <= IssueIdle;
-      endcase
-    end
-  end
-
-  // Regions of this cycle, one per slot
-  logic issue_active;
-  group_ctx_t step_ctx;
-  logic [5:0] step_offset;
-
-  assign issue_active = issue_state_q == IssueRun && !final_issue;
-  assign step_ctx = ctx_q[step_buffer_q];
-  assign step_offset = position_step(step_quarter_q, pos_q);
-
-  region_t [Slots-1:0] issue_region;
-
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      issue_region[slot] = region_of(Cfg, step_id_q, 7'(32'(time_q) * Slots + slot), step_ctx);
-    end
-  end
-
-  logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0][PatchAddrBits-1:0] slot_addr_q;
-  logic [Slots-1:0][5:0] slot_offset_q;
-  logic [Slots-1:0][3:0] slot_mask_q;
-  logic [Slots-1:0] slot_quad_q;
-  tag_t [Slots-1:0] slot_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-      slot_tag_q   <= '0;
-    end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        imv_t mv;
-        logic signed [QmvBits-1:0] base_x;
-        logic signed [QmvBits-1:0] base_y;
-        logic signed [QmvBits-1:0] off_x;
-        logic signed [QmvBits-1:0] off_y;
-        mv = issue_region[slot].pu ? step_ctx[issue_region[slot].cu].mv1 : step_ctx[issue_region[slot].cu].mv0;
-        base_x = QmvBits'(mv.x) <<< 2;
-        base_y = QmvBits'(mv.y) <<< 2;
-        off_x = QmvBits'($signed(step_offset[2:0]));
-        off_y = QmvBits'($signed(step_offset[5:3]));
-        if (step_quarter_q) begin
-          off_x += center_q[issue_region[slot].gp].x - base_x;
-          off_y += center_q[issue_region[slot].gp].y - base_y;
-        end
-        slot_valid_q[slot] <= (final_issue || (issue_active && issue_region[slot].valid)) && !stop;
-        if (final_issue) begin
-          slot_addr_q[slot] <= final_addr;
-          slot_offset_q[slot] <= final_offset[slot];
-          slot_mask_q[slot] <= '1;
-          slot_quad_q[slot] <= 1'b0;
-          slot_tag_q[slot] <= final_tag[slot];
-        end else begin
-          slot_addr_q[slot] <= PatchAddrBits'(32'(step_buffer_q) * PerBuffer + 32'(time_q));
-          slot_offset_q[slot] <= {off_y[2:0], off_x[2:0]};
-          slot_mask_q[slot] <= issue_region[slot].mask;
-          slot_quad_q[slot] <= issue_region[slot].quad;
-          slot_tag_q[slot].slot <= '{
-              valid: issue_region[slot].valid,
-              gp: issue_region[slot].gp,
-              mv: '{x: base_x + off_x, y: base_y + off_y},
-              entry: '0,
-              first: 1'b0,
-              last: 1'b0
-          };
-          slot_tag_q[slot].cycle <= '{
-              active: issue_active && !stop,
-              predict: 1'b0,
-              set: step_set_q,
-              quarter_step: step_quarter_q,
-              first_pos: !step_quarter_q && pos_q == 4'd0,
-              last_of_pos: time_q == step_times - 1'b1,
-              last_of_step: step_last,
-              unit: (step_id_q.quarter == 3'd4) ? 3'd0 : step_id_q.quarter + 1'b1
-          };
-        end
-      end
-    end
-  end
+  tme_fme_issue #(
+      .Cfg  (Cfg),
+      .tag_t(tag_t)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stop_i         (stop),
+      .start_i        (accept),
+      .refining_i     (refining),
+      .working_i      (working),
+      .refine_i       (refine_q),
+      .table_rd_en_o  (table_rd_en),
+      .table_rd_id_o  (table_rd_id),
+      .table_rd_cu_o  (table_rd_cu),
+      .table_rd_data_i(table_rd_data),
+      .table_known_i  (table_known),
+      .load_start_o   (load_start),
+      .load_id_o      (load_id),
+      .load_buffer_o  (load_buffer),
+      .load_busy_i    (load_busy),
+      .ctx_o          (ctx),
+      .loaded_o       (buffer_loaded),
+      .buffer_id_o    (buffer_id),
+      .free_i         (free_pulse),
+      .free_buffer_i  (free_buffer),
+      .best_mv_i      (best_mv),
+      .final_busy_i   (final_busy),
+      .final_issue_i  (final_issue),
+      .final_addr_i   (final_addr),
+      .final_offset_i (final_offset),
+      .final_tag_i    (final_tag),
+      .slot_valid_o   (slot_valid),
+      .slot_addr_o    (slot_addr),
+      .slot_offset_o  (slot_offset),
+      .slot_mask_o    (slot_mask),
+      .slot_quad_o    (slot_quad),
+      .slot_tag_o     (slot_tag)
+  );
 
   // Bank phase of the loaders. Every lane counts from reset on the same clock, so the loaders of
   // both lanes own different source banks in every cycle.
@@ -762,9 +410,9 @@ module tme_fme
         .rst_ni       (rst_ni),
         .clear_i      (stop),
         .start_i      (load_start),
-        .id_i         (fill_id),
-        .ctx_i        (ctx_q[fill_buffer]),
-        .buffer_i     (fill_buffer),
+        .id_i         (load_id),
+        .ctx_i        (ctx[load_buffer]),
+        .buffer_i     (load_buffer),
         .ctu_x_i      (tok_q.ctu_x),
         .ctu_y_i      (tok_q.ctu_y),
         .height_i     (job_i.height),
@@ -797,12 +445,12 @@ module tme_fme
         .wr_en_i      (wr_en),
         .wr_addr_i    (wr_addr),
         .wr_data_i    (wr_data),
-        .valid_i      (slot_valid_q[slot]),
-        .addr_i       (slot_addr_q[slot]),
-        .offset_i     (slot_offset_q[slot]),
-        .mask_i       (slot_mask_q[slot]),
-        .quad_i       (slot_quad_q[slot]),
-        .tag_i        (slot_tag_q[slot]),
+        .valid_i      (slot_valid[slot]),
+        .addr_i       (slot_addr[slot]),
+        .offset_i     (slot_offset[slot]),
+        .mask_i       (slot_mask[slot]),
+        .quad_i       (slot_quad[slot]),
+        .tag_i        (slot_tag[slot]),
         .valid_o      (result_valid[slot]),
         .satd_o       (result_satd[slot]),
         .sad_o        (result_sad[slot]),
@@ -849,69 +497,40 @@ module tme_fme
       .step_set_o  (step_set)
   );
 
-  // Write-out of each group after its quarter step
-  logic [4:0] out_group_q;
-  logic writing_q;
-  logic [4:0] write_gp_q;
-  pu_result_t [GroupPus-1:0] write_best_q;
+  // Write-out of the winners and the result RAM
+  logic [4:0] out_group;
+  logic write_free;
   group_id_t write_id;
   logic [1:0] write_buffer;
-  logic refined_wr_en;
-  logic [PuIndexBits-1:0] refined_index;
 
-  assign write_id = group_id(out_group_q);
-  assign write_buffer = group_buffer(out_group_q);
+  tme_fme_result #(
+      .Cfg(Cfg)
+  ) u_result (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stop_i      (stop),
+      .start_i     (accept),
+      .refining_i  (refining),
+      .copy_valid_i(copy_valid_q),
+      .copy_index_i(copy_index_q),
+      .copy_data_i (up_res_i),
+      .step_done_i (step_done),
+      .step_set_i  (step_set),
+      .best_i      (best),
+      .ctx_i       (ctx),
+      .final_busy_i(final_busy),
+      .out_group_o (out_group),
+      .write_free_o(write_free),
+      .done_o      (refine_done),
+      .write_bank_i(write_bank_q),
+      .read_bank_i (read_bank_q),
+      .read_en_i   (full_banks_q != '0),
+      .res_addr_i  (res_addr_i),
+      .res_o       (res_o)
+  );
 
-  always_comb begin
-    logic [3:0] cu;
-    logic pu;
-    if (is_split(group_kind(write_id))) begin
-      cu = {1'b0, write_gp_q[3:1]};
-      pu = write_gp_q[0];
-    end else begin
-      cu = write_gp_q[3:0];
-      pu = 1'b0;
-    end
-    refined_index = lane_index(Cfg, write_id, cu, pu, ctx_q[write_buffer][cu].split);
-  end
-
-  // A group's buffer is freed after its last winner is written and its final pass is issued
-  logic write_last;
-  logic free_wait_q;
-  logic write_free;
-
-  assign refined_wr_en = writing_q;
-  assign write_last = writing_q && write_gp_q == group_pus(group_kind(write_id)) - 1'b1;
-  assign write_free = (write_last || free_wait_q) && !final_busy;
-  assign refine_done = write_free && out_group_q == 5'(LastGroup);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_group_q <= '0;
-      writing_q <= 1'b0;
-      write_gp_q <= '0;
-      write_best_q <= '0;
-      free_wait_q <= 1'b0;
-    end else if (stop || !refining) begin
-      out_group_q <= '0;
-      writing_q   <= 1'b0;
-      free_wait_q <= 1'b0;
-    end else begin
-      if (step_done) begin
-        writing_q <= 1'b1;
-        write_gp_q <= '0;
-        write_best_q <= best[step_set];
-      end else if (writing_q) begin
-        write_gp_q <= write_gp_q + 1'b1;
-        if (write_last) writing_q <= 1'b0;
-      end
-      if (write_last && final_busy) free_wait_q <= 1'b1;
-      if (write_free) begin
-        free_wait_q <= 1'b0;
-        out_group_q <= out_group_q + 1'b1;
-      end
-    end
-  end
+  assign write_id = group_id(out_group);
+  assign write_buffer = group_buffer(out_group);
 
   // Final MVs of a 2Nx2N group: its winners with refinement, else four times the integer MVs
   // once its patches are in. The slot offset is the final MV less the patch's integer MV.
@@ -925,18 +544,18 @@ module tme_fme
   logic [1:0] final_buffer_q;
   logic final_loaded;
 
-  assign final_loaded = buffer_loaded_q[group_buffer(
+  assign final_loaded = buffer_loaded[group_buffer(
       final_group_q
-  )] && buffer_id_q[group_buffer(
+  )] && buffer_id[group_buffer(
       final_group_q
   )] == group_id(
       final_group_q
   );
   assign final_id = refine_q ? write_id : group_id(final_group_q);
   assign final_buffer = refine_q ? write_buffer : group_buffer(final_group_q);
-  assign final_ctx = ctx_q[final_buffer];
+  assign final_ctx = ctx[final_buffer];
   assign final_start = bi_q && !stop && (refine_q ? step_done && group_final(
-      out_group_q
+      out_group
   ) : working && !final_busy && final_group_q <= 5'(LastGroup) && final_loaded);
 
   always_comb begin
@@ -1021,87 +640,12 @@ module tme_fme
 
   assign bi_lambda_o = info_q.lambda;
 
-  // Result RAM: copied results, then the refined ones over them
-  logic [ResultAddrBits-1:0] result_wr_addr;
-  logic [ResultAddrBits-1:0] result_rd_addr;
-
-  // The copy and the refined winners land in separate RAMs, so both can write in one cycle. A
-  // flag per PU and bank picks the refined word on the read.
-  logic [1:0][PusLane-1:0] refined_flag_q;
-  logic read_refined_q;
-  pu_result_t copied_word;
-  pu_result_t refined_word;
-
-  assign result_wr_addr = ResultAddrBits'(32'(copy_index_q) + (write_bank_q ? PusLane : 0));
-  assign result_rd_addr = ResultAddrBits'(32'(res_addr_i) + (read_bank_q ? PusLane : 0));
-
-  tme_ram_1r1w #(
-      .Depth(ResultDepth),
-      .Width($bits(pu_result_t))
-  ) u_copied (
-      .clk_i    (clk_i),
-      .wr_en_i  (copy_valid_q),
-      .wr_addr_i(result_wr_addr),
-      .wr_data_i(up_res_i),
-      .rd_en_i  (full_banks_q != '0),
-      .rd_addr_i(result_rd_addr),
-      .rd_data_o(copied_word)
-  );
-
-  // We register the refined write, because the index decode and word select would otherwise
-  // share a cycle with the fan-out to every macro of the RAM. The CTU is offered at least two
-  // cycles after the last write, so the word has landed before tme_out reads it.
-  logic refined_wr_en_q;
-  logic [ResultAddrBits-1:0] refined_wr_addr_q;
-  pu_result_t refined_wr_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refined_wr_en_q <= 1'b0;
-    end else begin
-      refined_wr_en_q <= refined_wr_en;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (refined_wr_en) begin
-      refined_wr_addr_q <= ResultAddrBits'(32'(refined_index) + (write_bank_q ? PusLane : 0));
-      refined_wr_data_q <= write_best_q[write_gp_q[3:0]];
-    end
-  end
-
-  tme_ram_1r1w #(
-      .Depth(ResultDepth),
-      .Width($bits(pu_result_t))
-  ) u_refined (
-      .clk_i    (clk_i),
-      .wr_en_i  (refined_wr_en_q),
-      .wr_addr_i(refined_wr_addr_q),
-      .wr_data_i(refined_wr_data_q),
-      .rd_en_i  (full_banks_q != '0),
-      .rd_addr_i(result_rd_addr),
-      .rd_data_o(refined_word)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refined_flag_q <= '0;
-      read_refined_q <= 1'b0;
-    end else begin
-      read_refined_q <= refined_flag_q[read_bank_q][FlagBits'(res_addr_i)];
-      if (accept) refined_flag_q[write_bank_q] <= '0;
-      if (refined_wr_en) refined_flag_q[write_bank_q][FlagBits'(refined_index)] <= 1'b1;
-    end
-  end
-
-  assign res_o  = read_refined_q ? refined_word : copied_word;
-
   assign idle_o = state_q == FmeIdle && load_busy == '0 && !out_valid_o;
 
   // Unused fields
   logic unused;
   assign unused = ^{
-    mark_head, mark_count, result_tag, job_i, issue_region, tap_valid, tap_pred, tap_src, tap_tag,
+    mark_head, mark_count, result_tag, job_i, tap_valid, tap_pred, tap_src, tap_tag,
     bi_ready_i
   };
 
@@ -1125,10 +669,6 @@ module tme_fme
       out_tok_o
   ))
   else $error("tme_fme lane %0d: offered CTU withdrawn", Lane);
-
-  a_write_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done |-> !writing_q && !free_wait_q)
-  else $error("tme_fme lane %0d: write-out overrun", Lane);
 
   a_final_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_done |-> !final_busy)

@@ -72,6 +72,29 @@ package tme_fme_pkg;
     return kind inside {KindSplit64, KindSplit32, KindSplit16};
   endfunction
 
+  // Group number to its place
+  function automatic group_id_t group_id(logic [4:0] n);
+    group_id_t id;
+    id = '{quarter: 3'd4, sub: 3'(n[0])};
+    for (int g = 2; g < Groups; g++) begin
+      if (n == 5'(g)) id = '{quarter: 3'((g - 2) / 5), sub: 3'((g - 2) % 5)};
+    end
+    return id;
+  endfunction
+
+  function automatic logic [1:0] group_buffer(logic [4:0] n);
+    logic [1:0] buffer;
+    buffer = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (n == 5'(g)) buffer = 2'(g % 3);
+    end
+    return buffer;
+  endfunction
+
+  function automatic logic group_final(logic [4:0] n);
+    return !is_split(group_kind(group_id(n)));
+  endfunction
+
   function automatic logic [4:0] group_cus(group_kind_e kind);
     case (kind)
       Kind2N16, KindSplit16: return 5'd4;
