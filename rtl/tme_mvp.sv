@@ -358,6 +358,7 @@ module tme_mvp
       .clear_i      (tracker_clear),
       .lambda_i     (lambda_q),
       .mvp_i        (mvp_q),
+      .flush_i      (abort_i || job_start_i),
       .cand_valid_i (pu_valid_i && active_q),
       .cand_tag_i   (pu_tag_i),
       .cand_sad_i   (pu_sad_i),

@@ -11,6 +11,7 @@ module tme_mvp_track
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
     input  logic                                                      clear_i,
+    input  logic                                                      flush_i,
     input  logic      [               LambdaBits-1:0]                 lambda_i,
     input  imv_t      [                 NumUnits-1:0]                 mvp_i,
     input  logic                                                      cand_valid_i,
@@ -66,6 +67,7 @@ module tme_mvp_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) mvd_valid_q <= 1'b0;
+    else if (flush_i) mvd_valid_q <= 1'b0;
     else mvd_valid_q <= cand_valid_i;
   end
 
@@ -87,6 +89,7 @@ module tme_mvp_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bits_valid_q <= 1'b0;
+    else if (flush_i) bits_valid_q <= 1'b0;
     else bits_valid_q <= mvd_valid_q;
   end
 
@@ -115,6 +118,7 @@ module tme_mvp_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rate_valid_q <= 1'b0;
+    else if (flush_i) rate_valid_q <= 1'b0;
     else rate_valid_q <= bits_valid_q;
   end
 
@@ -136,6 +140,7 @@ module tme_mvp_track
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cost_valid_q <= 1'b0;
+    else if (flush_i) cost_valid_q <= 1'b0;
     else cost_valid_q <= rate_valid_q;
   end
 
@@ -219,6 +224,8 @@ module tme_mvp_track
     if (!rst_ni) begin
       track_valid_o <= 1'b0;
       track_unit_o  <= UnitD;
+    end else if (flush_i) begin
+      track_valid_o <= 1'b0;
     end else begin
       track_valid_o <= cost_valid_q;
       if (cost_valid_q) track_unit_o <= cost_tag_q.unit;
