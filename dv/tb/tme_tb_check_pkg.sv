@@ -18,6 +18,7 @@ package tme_tb_check_pkg;
     field_t header_fields[$];
     field_t mvp_fields[$];
     field_t entry_fields[$];
+    field_t bi_fields[$];
 
     // Invariant statistics
     int unsigned records_checked;
@@ -45,7 +46,9 @@ package tme_tb_check_pkg;
           '{"budget_stop_l0", 64, 1, 0},
           '{"budget_stop_l1", 65, 1, 0},
           '{"num_refs", 66, 2, 0},
-          '{"reserved", 68, 4, 0},
+          '{"metric_sad", 68, 1, 0},
+          '{"bi", 69, 1, 0},
+          '{"reserved", 70, 2, 0},
           '{"cycles_l0", 72, 20, 0},
           '{"cycles_l1", 92, 20, 0},
           '{"raster", 112, 16, 0}
@@ -67,6 +70,20 @@ package tme_tb_check_pkg;
           '{"satd_valid", 111, 1, 0},
           '{"pu_index", 112, 9, 0},
           '{"reserved", 121, 7, 0}
+      };
+      bi_fields = '{
+          '{"l0_mv_x", 0, 12, 1},
+          '{"l0_mv_y", 12, 12, 1},
+          '{"l1_mv_x", 24, 12, 1},
+          '{"l1_mv_y", 36, 12, 1},
+          '{"sad", 48, 20, 0},
+          '{"satd", 68, 24, 0},
+          '{"cost", 92, 23, 0},
+          '{"valid", 115, 1, 0},
+          '{"inside", 116, 1, 0},
+          '{"refined", 117, 1, 0},
+          '{"satd_valid", 118, 1, 0},
+          '{"pu_index", 119, 9, 0}
       };
       foreach (lambda_table[q]) lambda_table[q] = 0;
     endfunction
@@ -93,7 +110,8 @@ package tme_tb_check_pkg;
       field_t fields[$];
       if (beat == 0) fields = header_fields;
       else if (beat < 3) fields = mvp_fields;
-      else fields = entry_fields;
+      else if (beat < 3 + TbCfg.Lanes * TbCfg.PusPerLane) fields = entry_fields;
+      else fields = bi_fields;
       foreach (fields[i]) begin
         int e = field_value(expected, fields[i]);
         int s = field_value(seen, fields[i]);
@@ -243,7 +261,10 @@ package tme_tb_check_pkg;
       check(h.marked == (h.src_err | h.strip_err | h.field_err), where, $sformatf(
             "marked %0b with error flags %0b%0b%0b", h.marked, h.src_err, h.strip_err, h.field_err
             ));
-      check(beat0[39:38] == 0 && beat0[71:68] == 0, where, "reserved header bits set");
+      check(h.metric_sad == (job.metric == MetricSad), where, $sformatf(
+            "metric flag %0b, the job's metric is %0d", h.metric_sad, job.metric));
+      check(h.bi == job.bi, where, $sformatf("bi-prediction flag %0b", h.bi));
+      check(beat0[39:38] == 0 && beat0[71:70] == 0, where, "reserved header bits set");
 
       // Marked CTUs carry no result
       if (h.marked) begin
@@ -254,8 +275,10 @@ package tme_tb_check_pkg;
             where, "marked CTU with QP, lambda or search fields set");
         check(record.beats[1] == 0 && record.beats[2] == 0, where, "marked CTU with MVPs");
         for (int b = 3; b < record.beats.size(); b++) begin
-          entry_fields_t e = decode_entry(record.beats[b]);
           logic [127:0] kept = record.beats[b] & {7'h0, 9'h1FF, 2'b00, 1'b1, 109'h0};
+          if (b >= 3 + TbCfg.Lanes * TbCfg.PusPerLane) begin
+            kept = record.beats[b] & {9'h1FF, 2'b00, 1'b1, 116'h0};
+          end
           check(record.beats[b] == kept, where, $sformatf(
                 "marked CTU, %s carries a result", beat_name(b)));
         end
@@ -331,7 +354,7 @@ package tme_tb_check_pkg;
             ) + eg_length(
                 e.mv_y - mvp_y[lane][pu.unit]
             );
-            int unsigned distortion = e.sad;
+            int unsigned distortion = e.refined && !h.metric_sad ? e.satd : e.sad;
             longint unsigned cost = distortion + ((longint'(h.lambda) * bits + 8) >> 4);
             check(e.cost == cost, at, $sformatf(
                   "cost %0d, distortion %0d + lambda %0d x %0d bits gives %0d",
@@ -342,6 +365,65 @@ package tme_tb_check_pkg;
                   cost
                   ));
           end
+        end
+      end
+      if (TbCfg.Bi) check_bi_entries(job, record, where, mvp_x, mvp_y);
+    endfunction
+
+    // Bi-prediction entries: the lanes' final MVs, and the cost from both MVDs against the
+    // header's MVPs with the metric the header names
+    function void check_bi_entries(tme_job job, tme_record record, string where,
+                                   int mvp_x[2][NumUnits], int mvp_y[2][NumUnits]);
+      header_t h = record.header;
+      for (int unsigned k = 0; k < BiEntries; k++) begin
+        int unsigned beat = 3 + TbCfg.Lanes * TbCfg.PusPerLane + k;
+        int unsigned p = bi_pu_index(k);
+        pu_geom_t pu = pu_table[p];
+        bi_fields_t e = decode_bi_entry(record.beats[beat]);
+        bit in_picture = 64 * h.cx + pu.cu_x + pu.cu_size <= job.width &&
+            64 * h.cy + pu.cu_y + pu.cu_size <= job.height;
+        string at = $sformatf("%s bi entry %0d", where, k);
+        entries_checked++;
+        check(e.pu_index == p, at, $sformatf("PU index %0d, expected %0d", e.pu_index, p));
+        check(e.in_picture == in_picture, at, $sformatf("inside flag %0b", e.in_picture));
+        if (!job.bi) begin
+          logic [127:0] kept = record.beats[beat] & {9'h1FF, 2'b00, 1'b1, 116'h0};
+          check(record.beats[beat] == kept, at,
+                "entry of a job without bi-prediction has a result");
+          continue;
+        end
+        check(e.valid && e.satd_valid, at, "valid or SATD-valid flag clear");
+        check(e.refined == h.refine, at, $sformatf(
+              "refined flag %0b with the header's refinement flag %0b", e.refined, h.refine));
+        begin
+          int unsigned bits = 0;
+          longint unsigned cost;
+          for (int unsigned lane = 0; lane < 2; lane++) begin
+            entry_fields_t l = decode_entry(record.beats[3+lane*TbCfg.PusPerLane+p]);
+            check(e.mv_x[lane] == l.mv_x && e.mv_y[lane] == l.mv_y, at, $sformatf(
+                  "L%0d MV (%0d,%0d), the lane entry has (%0d,%0d)",
+                  lane,
+                  e.mv_x[lane],
+                  e.mv_y[lane],
+                  l.mv_x,
+                  l.mv_y
+                  ));
+            bits += eg_length(
+                e.mv_x[lane] - mvp_x[lane][pu.unit]
+            ) + eg_length(
+                e.mv_y[lane] - mvp_y[lane][pu.unit]
+            );
+          end
+          cost = (h.metric_sad ? e.sad : e.satd) + ((longint'(h.lambda) * bits + 8) >> 4);
+          check(e.cost == cost, at, $sformatf(
+                "cost %0d, %s %0d + lambda %0d x %0d bits gives %0d",
+                e.cost,
+                h.metric_sad ? "SAD" : "SATD",
+                h.metric_sad ? e.sad : e.satd,
+                h.lambda,
+                bits,
+                cost
+                ));
         end
       end
     endfunction

@@ -47,6 +47,7 @@ module tme_tb_dram
 
   typedef struct {
     int unsigned id;
+    int unsigned addr;
     logic [1:0] resp;
     longint ready_cycle;
   } b_resp_t;
@@ -199,6 +200,9 @@ module tme_tb_dram
       // Read data: hold an offered beat, else pick a ready head, switching IDs only
       // between bursts unless interleaving is on
       if (r_valid_q && axi_req_i.r_ready) begin
+        if (r_resp_q != AxiRespOkay) begin
+          state.error_log.push_back('{bench.cycle, 1'b0, r_id_q, rd_queue[r_id_q][0].addr, r_resp_q});
+        end
         rd_queue[r_id_q][0].beat++;
         if (rd_queue[r_id_q][0].beat == rd_queue[r_id_q][0].beats) begin
           void'(rd_queue[r_id_q].pop_front());
@@ -282,11 +286,14 @@ module tme_tb_dram
           $error("W: %0d beats for a %0d-beat burst at 0x%08h", taken, burst.beats, burst.addr);
           state.protocol_errors++;
         end
-        b_queue.push_back('{burst.id, resp, cycle + state.b_latency});
+        b_queue.push_back('{burst.id, burst.addr, resp, cycle + state.b_latency});
       end
 
       // Write response
       if (b_valid_q && axi_req_i.b_ready) begin
+        if (b_resp_q != AxiRespOkay) begin
+          state.error_log.push_back('{bench.cycle, 1'b1, b_id_q, b_queue[0].addr, b_resp_q});
+        end
         void'(b_queue.pop_front());
         b_valid_q <= 1'b0;
       end

@@ -22,6 +22,7 @@ package tme_tb_env_pkg;
     logic [7:0] field_fill = 8'h5A;
     longint last_record_cycle;
     int unsigned drain_checks;
+    logic [31:0] fme_staged;
 
     function new();
       dram = bench.dram;
@@ -52,6 +53,7 @@ package tme_tb_env_pkg;
       apb_access(1, addr, data, unused, slverr);
       tme_model_apb_write(addr, data);
       if (slverr) tme_model_apb_refused();
+      if (addr == RegFme && !slverr) fme_staged = data;
       if (slverr != expect_err) begin
         tb_fail($sformatf(
                 "APB write 0x%03h = 0x%08h: PSLVERR expected %0b seen %0b",
@@ -98,6 +100,7 @@ package tme_tb_env_pkg;
       tme_model_init(TbCfg.Lanes == 2);
       // The block refines jobs with the flag set, and +refine sets it on every job
       tme_model_build_refinement(1);
+      tme_model_build_bi(TbCfg.Bi);
       refine_jobs = $test$plusargs("refine");
       layout = new(4096, MemBytes);
       dram.layout = layout;
@@ -136,6 +139,7 @@ package tme_tb_env_pkg;
 
     // Reset of the block, the memory model and the sink together
     task reset_block(int unsigned cycles);
+      fme_staged  = 0;
       bench.rst_n = 1'b0;
       repeat (cycles) @(bench.tick);
       bench.rst_n = 1'b1;
@@ -176,6 +180,7 @@ package tme_tb_env_pkg;
       longint bound = longint'(job.budget) + TbCfg.DrainBound;
       longint start;
       bit applies = drain_check && sink.ready_pct == 100 && sink.stall_max == 0 &&
+          sink.slow_from_beat == 0 &&
           dram.latency_max <= 64 && dram.ar_ready_pct == 100 && dram.timed_armed.size() == 0 &&
           dram.timed_fired.size() == 0;
       if (!applies) return;
@@ -317,6 +322,13 @@ package tme_tb_env_pkg;
       apb_write(RegFoutBase, job.fout_base);
       apb_write(RegFoutStride, job.fout_stride);
       apb_write(RegTscale, {16'(job.tscale[1]), 16'(job.tscale[0])});
+      // JOB_FME is written only when the job asks for another value than the one staged, so a
+      // job that leaves it alone runs with what software wrote last
+      if (job.metric < 0 || job.clip < 0) begin
+        if (job.metric < 0) job.metric = fme_staged[1:0];
+        if (job.clip < 0) job.clip = fme_staged[15:8];
+      end
+      if (job.fme_word() != fme_staged) apb_write(RegFme, job.fme_word());
       apb_write(RegPush, 1, expect_full);
       if (!expect_full) begin
         job.index = jobs.size();

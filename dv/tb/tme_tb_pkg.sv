@@ -20,6 +20,7 @@ package tme_tb_pkg;
   import "DPI-C" function void tme_model_init(int large_build);
   import "DPI-C" function void tme_model_reset();
   import "DPI-C" function void tme_model_build_refinement(int built);
+  import "DPI-C" function void tme_model_build_bi(int built);
   import "DPI-C" function void tme_model_apb_write(
     int unsigned offset,
     int unsigned value
@@ -53,6 +54,7 @@ package tme_tb_pkg;
   );
   import "DPI-C" function int tme_model_marked(int record);
   import "DPI-C" function int tme_model_marked_count();
+  import "DPI-C" function int tme_model_budget_count();
   import "DPI-C" function int tme_model_job_tag();
 
   // Register map
@@ -66,6 +68,10 @@ package tme_tb_pkg;
   localparam int unsigned RegRejectInfo = 'h01C;
   localparam int unsigned RegAbortInfo = 'h020;
   localparam int unsigned RegPush = 'h024;
+  localparam int unsigned RegCycles = 'h028;
+  localparam int unsigned RegBudgetInfo = 'h02C;
+  localparam int unsigned RegErrAddr = 'h030;
+  localparam int unsigned RegErrInfo = 'h034;
   localparam int unsigned RegJobSize = 'h040;
   localparam int unsigned RegJobCtrl = 'h044;
   localparam int unsigned RegJobRange = 'h048;
@@ -83,6 +89,7 @@ package tme_tb_pkg;
   localparam int unsigned RegFoutBase = 'h078;
   localparam int unsigned RegFoutStride = 'h07C;
   localparam int unsigned RegTscale = 'h080;
+  localparam int unsigned RegFme = 'h084;
   localparam int unsigned RegShadow = 'h0C0;
   localparam int unsigned RegLambda = 'h200;
   localparam int unsigned RegStep = 'h400;
@@ -96,6 +103,7 @@ package tme_tb_pkg;
   localparam int unsigned IntWriteError = 3;
   localparam int unsigned IntOverflow = 4;
   localparam int unsigned IntAbortDone = 5;
+  localparam int unsigned IntBudgetStop = 6;
 
   localparam int unsigned MaxQp = 51;
   localparam int unsigned FieldEntryBytes = 16;
@@ -213,6 +221,8 @@ package tme_tb_pkg;
     bit temporal;
     bit [1:0] budget_stop;
     int unsigned num_refs;
+    bit metric_sad;
+    bit bi;
     int unsigned cycles[2];
     int unsigned raster;
   } header_t;
@@ -248,6 +258,8 @@ package tme_tb_pkg;
     h.temporal = beat[63];
     h.budget_stop = beat[65:64];
     h.num_refs = beat[67:66];
+    h.metric_sad = beat[68];
+    h.bi = beat[69];
     h.cycles[0] = beat[91:72];
     h.cycles[1] = beat[111:92];
     h.raster = beat[127:112];
@@ -268,6 +280,50 @@ package tme_tb_pkg;
     e.pu_index = beat[120:112];
     e.reserved = beat[127:121];
     return e;
+  endfunction
+
+  typedef struct {
+    int mv_x[2];
+    int mv_y[2];
+    int unsigned sad;
+    int unsigned satd;
+    int unsigned cost;
+    bit valid;
+    bit in_picture;
+    bit refined;
+    bit satd_valid;
+    int unsigned pu_index;
+  } bi_fields_t;
+
+  function automatic bi_fields_t decode_bi_entry(logic [127:0] beat);
+    bi_fields_t e;
+    e.mv_x[0] = sext(32'(beat[11:0]), 12);
+    e.mv_y[0] = sext(32'(beat[23:12]), 12);
+    e.mv_x[1] = sext(32'(beat[35:24]), 12);
+    e.mv_y[1] = sext(32'(beat[47:36]), 12);
+    e.sad = beat[67:48];
+    e.satd = beat[91:68];
+    e.cost = beat[114:92];
+    e.valid = beat[115];
+    e.in_picture = beat[116];
+    e.refined = beat[117];
+    e.satd_valid = beat[118];
+    e.pu_index = beat[127:119];
+    return e;
+  endfunction
+
+  // Lane PU index of bi-prediction entry k: D's 2Nx2N, then per quarter its 32x32, its four
+  // 16x16 and its sixteen 8x8 CUs
+  function automatic int unsigned bi_pu_index(int unsigned k);
+    int unsigned quarter = (k - 1) / 21;
+    int unsigned place = (k - 1) % 21;
+    int unsigned shapes = TbCfg.Amp ? 13 : 5;
+    int unsigned pos;
+    if (k == 0) return 0;
+    if (place == 0) pos = 0;
+    else if (place <= 4) pos = shapes * place;
+    else pos = 5 * shapes + place - 5;
+    return TbCfg.PusPerD + quarter * TbCfg.PusPerQuarter + pos;
   endfunction
 
   function automatic void decode_mvp(logic [127:0] beat, int unsigned unit, output int x,
@@ -305,6 +361,9 @@ package tme_tb_pkg;
     bit refine;
     bit amp;
     bit bi;
+    // JOB_FME fields; -1 keeps what the staging register holds
+    int metric = -1;
+    int clip = -1;
     int unsigned program_index;
     int unsigned range_x;
     int unsigned range_y;
@@ -367,21 +426,32 @@ package tme_tb_pkg;
       };
     endfunction
 
+    function logic [31:0] fme_word();
+      return {16'h0, 8'(clip), 6'h0, 2'(metric)};
+    endfunction
+
     function logic [31:0] range_word();
       return {8'h00, 8'(range_y), 8'h00, 8'(range_x)};
     endfunction
 
     function string describe();
       return $sformatf(
-          "tag %0d %0dx%0d refs %0d range %0dx%0d budget %0d program %0d",
+          "tag %0d %0dx%0d%s refs %0d range %0dx%0d budget %0d program %0d%s%s%s%s",
           tag,
           width,
           height,
+          bit10 ? " 10-bit" : "",
           num_refs,
           range_x,
           range_y,
           budget,
-          program_index
+          program_index,
+          refine ? " refine" : "",
+          amp ? " AMP" : "",
+          bi ? " bi" : "",
+          metric > 0 || clip > 0 ? $sformatf(
+              " metric %0d clip %0d", metric, clip
+          ) : ""
       );
     endfunction
   endclass
@@ -692,6 +762,16 @@ package tme_tb_pkg;
     int unsigned bytes;
   } ar_log_t;
 
+  // An error response as the master took it: an R beat or a B response, with the start address
+  // of its burst
+  typedef struct {
+    longint cycle;
+    bit write;
+    int unsigned id;
+    int unsigned addr;
+    logic [1:0] resp;
+  } error_log_t;
+
   class tme_dram_state;
     int unsigned latency_min = 8;
     int unsigned latency_max = 8;
@@ -710,6 +790,7 @@ package tme_tb_pkg;
     longint unsigned read_bursts[1<<AxiIdBits];
     ar_log_t ar_log[$];
     bit log_reads;
+    error_log_t error_log[$];
     int unsigned outstanding;
     int unsigned outstanding_peak;
     int unsigned protocol_errors;
@@ -739,6 +820,9 @@ package tme_tb_pkg;
     int unsigned ready_pct = 100;
     int unsigned stall_max;
     int unsigned stall_pct;
+    // From this beat of each record on, ready_pct gives way to slow_ready_pct (0 is off)
+    int unsigned slow_from_beat;
+    int unsigned slow_ready_pct;
     mailbox #(tme_record) records = new();
     int unsigned beats_received;
     int unsigned records_received;

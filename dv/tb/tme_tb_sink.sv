@@ -57,6 +57,9 @@ module tme_tb_sink
       end else if (state.stall_max > 0 && $urandom_range(99) < state.stall_pct) begin
         stall_left = $urandom_range(state.stall_max, 1);
         ready_q <= 1'b0;
+      end else if (state.slow_from_beat > 0 && current != null &&
+                   current.beats.size() >= state.slow_from_beat) begin
+        ready_q <= $urandom_range(99) < state.slow_ready_pct;
       end else begin
         ready_q <= $urandom_range(99) < state.ready_pct;
       end

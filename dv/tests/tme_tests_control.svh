@@ -659,7 +659,7 @@ task test_registers();
   logic [31:0] build;
   tme_job job;
   tme_program slow;
-  int unsigned staging[17] = '{
+  int unsigned staging[18] = '{
       RegJobSize,
       RegJobCtrl,
       RegJobRange,
@@ -676,7 +676,8 @@ task test_registers();
       RegFinStride,
       RegFoutBase,
       RegFoutStride,
-      RegTscale
+      RegTscale,
+      RegFme
   };
   build = {
     8'(TbCfg.SadDim),
@@ -691,7 +692,7 @@ task test_registers();
   apb_read_check(RegId, IdValue);
   apb_read_check(RegBuild, build);
   foreach (staging[i]) apb_read_check(staging[i], 0);
-  for (int unsigned a = RegShadow; a <= RegShadow + 'h40; a += 4) apb_read_check(a, 0);
+  for (int unsigned a = RegShadow; a <= RegShadow + 'h44; a += 4) apb_read_check(a, 0);
   apb_read_check(RegDoneInfo, 0);
   apb_read_check(RegRejectInfo, 0);
   apb_read_check(RegAbortInfo, 0);
@@ -703,11 +704,12 @@ task test_registers();
   apb_read_check(RegId, IdValue);
   apb_read_check(RegPush, 0);
   apb_read_check(RegAbort, 0);
-  apb_write(12'h030, 32'h1, 1);
-  apb_read(12'h030, data, 1);
+  apb_write(12'h038, 32'h1, 1);
+  apb_read(12'h038, data, 1);
   if (data != 0) tb_fail($sformatf("unmapped read gave 0x%08h", data));
   apb_read(12'h2D0, data, 1);
-  apb_write(12'h100 + 4, 32'h1, 1);
+  apb_write(12'h104, 32'h1, 1);
+  apb_write(12'h108, 32'h1, 1);
 
   // Staging registers read back with undefined bits zero
   apb_write(RegJobSize, 32'hFFFF_FFFF);

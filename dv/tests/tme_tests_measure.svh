@@ -109,7 +109,11 @@ task test_measure_accuracy();
   int unsigned hits = 0;
   int unsigned blocks = 0;
   real share;
+  int metric = 0;
+  int clip = 0;
   if (!$value$plusargs("content_dir=%s", dir)) dir = "build/content";
+  void'($value$plusargs("metric=%d", metric));
+  void'($value$plusargs("clip=%d", clip));
   prefix = $sformatf("%s/accuracy_%0dx%0d_s%0d", dir, width, height, seed % 1000);
   if ($system(
           $sformatf(
@@ -131,6 +135,8 @@ task test_measure_accuracy();
   write_program(0, steps);
   job = new_job(width, height);
   job.budget = (1 << BudgetBits) - 1;
+  job.metric = metric;
+  job.clip = clip;
   if (!content.load_raw(
           {
             prefix, "_ref.y"
@@ -196,13 +202,14 @@ task test_measure_accuracy();
     end
   end
   share = blocks ? 100.0 * hits / blocks : 0.0;
-  $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%%", hits, blocks,
-           share);
+  $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%% (%s, clip %0d)",
+           hits, blocks, share, job.refine ? (metric ? "SAD decides" : "SATD decides") :
+           "integer search only", clip);
   if (share < 95.0) tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%", share));
 endtask
 
 // Two 10-bit references with refinement at rising read latency, against the CTU period of
-// 4K60. Two CTU rows of a 3840-wide picture at each latency.
+// 4K60. Two CTU rows of a 3840-wide picture at each latency, and with +bi bi-prediction too.
 task test_measure_latency();
   int unsigned latencies[2] = '{64, 200};
   int unsigned period = TbCfg.Lanes == 2 ? 3137 : 12549;
@@ -217,12 +224,13 @@ task test_measure_latency();
     job.refine = 1;
     fill_moving(job, 16, 2);
     if (TbCfg.Lanes == 2) add_second_reference(job);
+    job.bi = TbCfg.Bi && $test$plusargs("bi");
     watchdog_limit = 40_000_000;
     run_job(job);
     if (job.records.size() != job.ctus()) return;
     per_ctu = real'(job.records[job.ctus()-1].last_cycle - job.push_cycle) / job.ctus();
-    $display("latency %0d: %0d references, %0.1f cycles per CTU, period %0d", latencies[i],
-             job.num_refs, per_ctu, period);
+    $display("latency %0d: %0d references%s, %0.1f cycles per CTU, period %0d", latencies[i],
+             job.num_refs, job.bi ? " with bi-prediction" : "", per_ctu, period);
     if (per_ctu > period) begin
       tb_fail($sformatf("%0.1f cycles per CTU at read latency %0d misses the period of %0d",
                         per_ctu, latencies[i], period));

@@ -7,6 +7,8 @@ package tme_tests_pkg;
 
   class tme_tests extends tme_env;
     `include "tme_tests_basic.svh"
+    `include "tme_tests_bi.svh"
+    `include "tme_tests_stats.svh"
     `include "tme_tests_errors.svh"
     `include "tme_tests_control.svh"
     `include "tme_tests_measure.svh"
@@ -16,6 +18,11 @@ package tme_tests_pkg;
       env_start(name);
       case (name)
         "top_abort": test_abort();
+        "top_bi_random": test_bi_random();
+        "top_bi_read_error": test_bi_read_error();
+        "top_bi_backpressure": test_bi_backpressure();
+        "top_bi_abort": test_bi_abort();
+        "top_register_extras": test_register_extras();
         "top_two_refs": test_two_refs();
         "top_random_wide": test_random_wide();
         "top_abort_then_reset": test_abort_then_reset();
