@@ -387,9 +387,9 @@ module tb_bi;
              job.metric_sad ? "SAD" : "SATD", job.satd_clip, cycle);
   endtask
 
-  // Abort at a random point of the streams, then check that nothing is left and that a beat
-  // still offered is not taken before the next job starts
-  task automatic run_aborted_job();
+  // Abort, or start the next job, at a random point of the streams, then check that nothing is
+  // left and that a beat still offered after an abort is not taken before the next job starts
+  task automatic run_aborted_job(input bit restart);
     int target;
     ctus = 3;
     new_job(1'b1);
@@ -401,29 +401,38 @@ module tb_bi;
       begin
         wait (beats_taken[0] >= target);
         repeat ($urandom_range(0, 20)) @(negedge clk);
-        abort = 1'b1;
-        stop  = 1;
+        if (restart) begin
+          job_start = 1'b1;
+          valid = '0;
+        end else begin
+          abort = 1'b1;
+        end
+        stop = 1;
         @(negedge clk);
         abort = 1'b0;
+        job_start = 1'b0;
       end
     join_any
     wait (stop);
     @(negedge clk);
     disable fork;
     abort = 1'b0;
+    job_start = 1'b0;
     valid = '0;
     done_ready = 1'b0;
     res_release = 1'b0;
     @(negedge clk);
-    check(idle && !done_valid && ready == '0, "not flushed by the abort");
-    valid = 2'b11;
-    for (int l = 0; l < 2; l++) for (int s = 0; s < Slots; s++) block[l][s] = block_of(0, l, s);
-    repeat (4) begin
-      @(posedge clk);
-      check(ready == '0, "beat taken after the abort");
+    check(idle && !done_valid && ready == '0, "not flushed by the abort or job start");
+    if (!restart) begin
+      valid = 2'b11;
+      for (int l = 0; l < 2; l++) for (int s = 0; s < Slots; s++) block[l][s] = block_of(0, l, s);
+      repeat (4) begin
+        @(posedge clk);
+        check(ready == '0, "beat taken after the abort");
+      end
     end
-    $display("tb_bi: aborted after %0d and %0d beats, %0d tokens", beats_taken[0], beats_taken[1],
-             tokens_taken);
+    $display("tb_bi: %s after %0d and %0d beats, %0d tokens", restart ? "restarted" : "aborted",
+             beats_taken[0], beats_taken[1], tokens_taken);
   endtask
 
   // A job without bi-prediction never takes a beat; the abort lets the lanes withdraw the offer
@@ -486,9 +495,9 @@ module tb_bi;
         run_job(2);
       end
       "abort": begin
-        for (int n = 0; n < 4; n++) begin
+        for (int n = 0; n < 6; n++) begin
           pace(n < 2, n == 0);
-          run_aborted_job();
+          run_aborted_job(n >= 4);
           pace(1'b0, 1'b0);
           run_job(2);
         end
