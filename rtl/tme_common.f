@@ -47,6 +47,9 @@ rtl/tme_bi.sv
 rtl/tme_regs_check.sv
 rtl/tme_regs_queue.sv
 rtl/tme_regs_stats.sv
+rtl/tme_regs_job.sv
+rtl/tme_regs_tables.sv
+rtl/tme_regs_int.sv
 rtl/tme_regs.sv
 rtl/tme_out_rec.sv
 rtl/tme_out_field.sv

@@ -437,7 +437,7 @@ module tb_regs #(
     check(decided, "job neither started nor rejected");
     if (expect_code == 0) begin
       check(starts == starts_before + 1 && !data[IntRejected], $sformatf(
-            "valid job tag %0d rejected with code %0d", words[1] >> 16, dut.reject_reason_q));
+            "valid job tag %0d rejected with code %0d", words[1] >> 16, dut.u_job.reject_reason_q));
       if (starts == starts_before + 1) begin
         check_started(words);
         if (finish) begin
@@ -1087,7 +1087,7 @@ module tb_regs #(
     write_stage(words);
     aborts_before = aborts;
     write_reg(RegPush, 32'h0, 1'b0);
-    @(negedge clk iff dut.decide);
+    @(negedge clk iff dut.u_job.decide);
     req.psel = 1'b1;
     req.penable = 1'b0;
     req.paddr = RegAbort;
