@@ -1,6 +1,7 @@
 # Synthesis at the ASAP7 slow corner: TOP FILE_LIST SDC OUT_DIR [PARAM=VALUE..]
 lassign $argv top file_list sdc out_dir
 set params [lrange $argv 4 end]
+source [file join [file dirname [info script]] synth_units.tcl]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Standard cells first, since the first library sets the time unit; then the macros
@@ -29,6 +30,19 @@ set read_args [list -top $top]
 foreach param $params {
   lappend read_args -parameter $param
 }
+# Units stay modules of their own at the top level, for the unit table and the unit layouts.
+# Each is built in place with the timing of the whole design.
+set units {tme_regs tme_rd tme_win tme_hv tme_sad tme_seq tme_mvp tme_fme tme_bi tme_out}
+if {[string match tme_top* $top]} {
+  set kept {}
+  foreach unit $units {
+    if {"rtl/$unit.sv" in $sources} {
+      lappend kept $unit
+    }
+  }
+  set_keep_hierarchy -in_place {*}$kept
+}
+
 read_rtl {*}$read_args {*}$sources
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 2}]
 set_design_rules -same_polarity
@@ -48,5 +62,10 @@ report_tns -max > $out_dir/tns.txt
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
+report_memories > $out_dir/memories.txt
+unit_table $out_dir/cells.txt $units $out_dir/units.txt
+report_checks -path_count 200000 -format end > $out_dir/endpoints_all.txt
+unit_paths $out_dir $units
 report_results
 report_worst_slack -max
+puts [read_file $out_dir/units.txt]
