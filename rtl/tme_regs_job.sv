@@ -109,6 +109,7 @@ module tme_regs_job
   logic abort_hit;
   logic abort_miss;
   logic abort_late_q;
+  logic abort_q;
   logic [TagBits-1:0] reject_tag_q;
   reject_e reject_reason_q;
   logic [TagBits-1:0] abort_tag_q;
@@ -221,11 +222,13 @@ module tme_regs_job
       draining_q <= 1'b0;
       job_start_q <= 1'b0;
       abort_late_q <= 1'b0;
+      abort_q <= 1'b0;
       job_q <= '0;
       program_q <= '0;
     end else begin
       job_start_q  <= start_job;
       abort_late_q <= abort_hit && job_start_q;
+      abort_q <= (abort_hit && !job_start_q) || abort_late_q;
       if (start_job) begin
         running_q <= 1'b1;
         job_q <= cand_q;
@@ -264,8 +267,10 @@ module tme_regs_job
   assign job_o = job_q;
   assign program_o = program_q;
   assign job_start_o = job_start_q;
-  // An abort that meets the start pulse is passed on a cycle later, so that no unit sees both
-  assign abort_o = (abort_hit && !job_start_q) || abort_late_q;
+  // The abort pulse comes from an APB write and reaches every unit, so it leaves from a register,
+  // which starts the drain a cycle after the write. An abort that meets the start pulse is passed
+  // on a cycle later still.
+  assign abort_o = abort_q;
   assign running_o = running_q;
   assign draining_o = draining_q;
   assign start_o = start_job;
@@ -289,7 +294,7 @@ module tme_regs_job
 
   a_abort_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   abort_o |-> running_q && (draining_q == abort_late_q))
+                   abort_o |-> running_q && draining_q)
   else $error("tme_regs_job: abort with no running job");
 
   a_drain_running :

@@ -43,7 +43,6 @@ module tme_top
   job_t                                                                     job;
   program_t                                                                 job_program;
   logic                                                                     job_start;
-  logic                                                                     abort_pulse;
   logic                                                                     abort;
   logic                                                                     busy;
   logic                                                                     job_end;
@@ -157,7 +156,7 @@ module tme_top
       .irq_o       (irq_o),
       .job_o       (job),
       .job_start_o (job_start),
-      .abort_o     (abort_pulse),
+      .abort_o     (abort),
       .busy_o      (busy),
       .program_o   (job_program),
       .lambda_qp_i (lambda_qp),
@@ -171,16 +170,6 @@ module tme_top
       .wr_err_valid_i(write_error),
       .wr_err_i      (write_report)
   );
-
-  // The abort pulse comes straight from an APB write and reaches every unit, so we register it
-  // once here, which starts the drain a cycle after the write.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort <= 1'b0;
-    end else begin
-      abort <= abort_pulse;
-    end
-  end
 
   // Read engine
   tme_rd #(

@@ -1039,7 +1039,7 @@ module tb_regs #(
     write_stage(words);
     write_reg(RegPush, 32'h0, 1'b0);
     write_reg(RegAbort, 32'h0000_01F4, 1'b0);
-    wait_cycles(1);
+    wait_cycles(2);
     check(aborts == aborts_before + 1, "abort not started");
     read_reg(RegStatus, data);
     check(data[0] && data[1] && data[31:16] == 16'd500, $sformatf("STATUS 0x%08x in the drain", data
@@ -1047,7 +1047,7 @@ module tb_regs #(
     read_reg(RegIntStatus, data);
     check(!data[IntAbortDone], "abort-done before the drain ended");
     write_reg(RegAbort, 32'h0000_01F4, 1'b1);
-    wait_cycles(1);
+    wait_cycles(2);
     check(aborts == aborts_before + 1, "abort during a drain started another");
     pulse(job_end);
     read_reg(RegIntStatus, data);
@@ -1073,7 +1073,7 @@ module tb_regs #(
         job_end = 1'b0;
       end
     join
-    wait_cycles(1);
+    wait_cycles(2);
     check(!slverr && aborts == aborts_before, "abort meeting the job end stopped the job");
     expect_reg(RegAbortInfo, 32'h0000_01F5);
     expect_reg(RegDoneInfo, 32'h0000_01F5);
@@ -1101,7 +1101,7 @@ module tb_regs #(
     req.psel <= 1'b0;
     req.penable <= 1'b0;
     wait_cycles(3);
-    check(aborts == aborts_before + 1 && abort_seen_cycle == start_cycle + 1, $sformatf(
+    check(aborts == aborts_before + 1 && abort_seen_cycle == start_cycle + 2, $sformatf(
           "abort at the job start: %0d aborts, start at %0d, abort at %0d",
           aborts - aborts_before,
           start_cycle,
