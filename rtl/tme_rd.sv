@@ -3,8 +3,9 @@
 // register while credits remain. A request that crosses a 4 KB boundary leaves
 // as two bursts back to back. Every burst on the bus is kept in an in-order
 // FIFO per ID, whose head tags the returning beats, so the IDs can interleave
-// freely on R. The head also holds the burst's address, which is reported with
-// the first error beat of the burst.
+// freely on R. The addresses of the outstanding bursts sit in a RAM in the
+// same order per ID, read at the head of the returning beat's ID, so the first
+// error beat of a burst can be reported with the burst's address.
 module tme_rd
   import tme_pkg::*;
 #(
@@ -47,6 +48,8 @@ module tme_rd
   localparam logic [3:0] ArCache = 4'b0011;
   // tme_win sets this tag bit on QP map reads, which share ID 0 with the source
   localparam int unsigned QpTagBit = 15;
+  localparam int unsigned SlotBits = $clog2(Limit);
+  localparam int unsigned AddrSlotBits = StreamBits + SlotBits;
 
   // Request with its page split worked out on entry
   typedef struct packed {
@@ -57,11 +60,10 @@ module tme_rd
 
   // What the beats of one burst need
   typedef struct packed {
-    logic [AxiAddrBits-1:SizeLog] addr;
-    logic [15:0]                  tag;
-    logic [BeatBits-1:0]          first_beat;
-    logic [BeatBits-1:0]          last_count;
-    logic                         closes;
+    logic [15:0]         tag;
+    logic [BeatBits-1:0] first_beat;
+    logic [BeatBits-1:0] last_count;
+    logic                closes;
   } burst_t;
 
   logic live_q;
@@ -123,7 +125,14 @@ module tme_rd
   logic r_err;
   logic [RdStreams-1:0] err_seen_q;
   logic err_valid_q;
-  err_report_t err_q;
+  err_stream_e err_stream_q;
+  logic [1:0] err_resp_q;
+  logic [RdStreams-1:0][SlotBits-1:0] addr_tail_q;
+  logic [RdStreams-1:0][SlotBits-1:0] addr_head_q;
+  logic addr_write;
+  logic [AddrSlotBits-1:0] addr_write_slot;
+  logic [AddrSlotBits-1:0] addr_read_slot;
+  logic [AxiAddrBits-1:SizeLog] err_addr;
 
   // Out of reset one edge after rst_ni rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +251,6 @@ module tme_rd
         ar_q.burst <= AxiBurstIncr;
         ar_q.cache <= ArCache;
         ar_q.prot <= 3'b000;
-        ar_burst_q.addr <= picked.req.addr[AxiAddrBits-1:SizeLog];
         ar_burst_q.tag <= picked.req.tag;
         ar_burst_q.first_beat <= '0;
 
@@ -259,9 +267,6 @@ module tme_rd
           tail_ar_q.burst <= AxiBurstIncr;
           tail_ar_q.cache <= ArCache;
           tail_ar_q.prot <= 3'b000;
-          tail_burst_q.addr <= {
-            picked.req.addr[AxiAddrBits-1:PageBits] + 1'b1, (PageBits - SizeLog)'(0)
-          };
           tail_burst_q.tag <= picked.req.tag;
           tail_burst_q.first_beat <= picked.head_beats;
           tail_burst_q.last_count <= tail_last;
@@ -387,20 +392,61 @@ module tme_rd
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
       case (r_stream)
-        StreamBits'(IdSource): err_q.stream <= r_burst.tag[QpTagBit] ? ErrQp : ErrSource;
-        StreamBits'(IdStripL0): err_q.stream <= ErrStripL0;
-        StreamBits'(IdStripL1): err_q.stream <= ErrStripL1;
-        default: err_q.stream <= ErrFieldIn;
+        StreamBits'(IdSource): err_stream_q <= r_burst.tag[QpTagBit] ? ErrQp : ErrSource;
+        StreamBits'(IdStripL0): err_stream_q <= ErrStripL0;
+        StreamBits'(IdStripL1): err_stream_q <= ErrStripL1;
+        default: err_stream_q <= ErrFieldIn;
       endcase
-      err_q.resp <= r_resp_i;
-      err_q.addr <= {r_burst.addr, SizeLog'(0)};
+      err_resp_q <= r_resp_i;
     end
   end
 
+  // Burst addresses, written as AR is taken and read with each beat. A slot is written only while
+  // its ID has room and read only while the ID has a burst outstanding, so the two never meet.
+  assign addr_write = ar_valid_q && ar_ready_i;
+  assign addr_write_slot = {ar_q.id[StreamBits-1:0], addr_tail_q[ar_q.id[StreamBits-1:0]]};
+  assign addr_read_slot = {r_stream, addr_head_q[r_stream]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_tail_q <= '0;
+      addr_head_q <= '0;
+    end else begin
+      for (int s = 0; s < RdStreams; s++) begin
+        if (track_push[s]) addr_tail_q[s] <= addr_tail_q[s] + 1'b1;
+        if (track_pop[s]) addr_head_q[s] <= addr_head_q[s] + 1'b1;
+      end
+    end
+  end
+
+  tme_ram_1r1w #(
+      .Depth(RdStreams * Limit),
+      .Width(AxiAddrBits - SizeLog)
+  ) u_burst_addr (
+      .clk_i    (clk_i),
+      .wr_en_i  (addr_write),
+      .wr_addr_i(addr_write_slot),
+      .wr_data_i(ar_q.addr[AxiAddrBits-1:SizeLog]),
+      .rd_en_i  (r_fire),
+      .rd_addr_i(addr_read_slot),
+      .rd_data_o(err_addr)
+  );
+
+  always_comb begin
+    err_o = '0;
+    err_o.stream = err_stream_q;
+    err_o.resp = err_resp_q;
+    err_o.addr = {err_addr, SizeLog'(0)};
+  end
+
   assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   assign idle_o = reserved_q == '0 && !(|front_valid) && !(|beat_valid_q);
+
+  // The address slots of an ID wrap with their pointers
+  if (Limit != (1 << SlotBits)) begin : g_limit_check
+    $error("tme_rd: RdOutstanding must be a power of two");
+  end
 
 `ifndef SYNTHESIS
   // Assertions
