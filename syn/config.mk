@@ -1,0 +1,32 @@
+# Layout of one unit on ASAP7 from its synthesized module: UNIT (tme_regs ..), BUILD (small or
+# large) and UNIT_NETLIST are given on the command line
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+MACROS := $(basename $(filter fake%,$(notdir $(shell grep -v '^//' $(SYN_DIR)../rtl/macros_sim.f))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(BUILD)_$(UNIT)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(SYN_DIR)tme.sdc
+
+# Timing at the slow and fast corners
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros, of which the netlist uses some
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Units have many ports for their size, so pins take every track on two layers each way
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl

@@ -1,0 +1,19 @@
+# Setup and hold at each corner and the nets left without wires, after the final extraction
+set report [file join $::env(REPORTS_DIR) 6_checks.rpt]
+set file [open $report w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set slack [worst_slack -corner $corner -$delay]
+    puts $file [format "%-6s %-8s worst slack %.1f" $corner $check $slack]
+  }
+}
+
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {![$net isSpecial] && [$net getITermCount] + [$net getBTermCount] > 1
+      && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $file "unrouted nets $unrouted"
+close $file
