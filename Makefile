@@ -77,6 +77,33 @@ synth-%:
 	$(SYNTH) $(or $(SYNTH_TOP),tme_top_$*) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
 	  2>&1 | tee $(OUT)/synth/$*/synth.log
 
+# Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
+# first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow
+UNIT ?= tme_regs
+BUILD ?= small
+unit_dir = $(abspath $(OUT)/pnr/$(BUILD)/$(UNIT))
+
+.PHONY: pnr eqcheck
+pnr:
+	rm -rf $(unit_dir) && mkdir -p $(unit_dir)
+	awk '/^module $(UNIT)[ (]/,/^endmodule/' $(OUT)/synth/$(BUILD)/netlist.v > $(unit_dir)/$(UNIT).v
+	test -s $(unit_dir)/$(UNIT).v
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(unit_dir) NUM_CORES=$(JOBS) \
+	  UNIT=$(UNIT) BUILD=$(BUILD) UNIT_NETLIST=$(unit_dir)/$(UNIT).v $(PNR_ARGS) > $(unit_dir)/flow.log 2>&1 \
+	  || { tail -20 $(unit_dir)/flow.log; exit 1; }
+	syn/layout_report.py $(unit_dir) | tee $(unit_dir)/summary.txt
+
+# Equivalence of the routed netlist of a unit to its RTL
+eqcheck:
+	$(EQUIV_UNIT) $(BUILD) $(UNIT) $(unit_dir)/results/asap7/$(BUILD)_$(UNIT)/base/6_final.v \
+	  $(unit_dir)/eqcheck
+
+# Gate-level tests of the synthesized netlists (make synth first), outside CI for their run time
+.PHONY: gate
+gate:
+	TEST_LIST=dv/gate/tests.list dv/run_tests.sh -s '$(GATE_SIM) $(abspath $(OUT))/synth' \
+	  -o $(OUT)/gate $(addprefix -n ,$(TESTS))
+
 check-tools:
 	@for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
