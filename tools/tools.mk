@@ -1,5 +1,5 @@
 # Commands of the team tools, included by the Makefile
-TEAM_TOOLS := poppy gatesyn
+TEAM_TOOLS := poppy gatesyn laypnr eqcheck
 
 # Macro models are trusted declarations for elaboration and stay black boxes
 MACRO_MODELS := $(shell grep -v '^//' rtl/macros_sim.f)
@@ -10,3 +10,8 @@ ELAB = gatesyn lint --rules chip --no-latches \
 SIM_TEST := tools/sim.sh
 SIM_BUILD := tools/sim_build.sh
 SYNTH = gatesyn tools/synth.tcl
+
+# Layout runs the stock OpenROAD flow with the router in place of openroad
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+EQUIV_UNIT := tools/eqcheck_unit.sh
+GATE_SIM := tools/gate_sim.sh

@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Equivalence of a unit's routed netlist to its RTL: BUILD UNIT NETLIST OUT_DIR [NAME=VALUE..]
+set -euo pipefail
+build=$1 unit=$2 netlist=$3 out=$4
+shift 4
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=$(ls "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* | sed "s/.*/'&'/" | paste -sd,)
+macros=$(sed -n 's|.*/\(fake[a-z0-9]*_[0-9x]*\)\.sv$|\1|p' rtl/macros_sim.f)
+sources=$(sed -n 's|^-f ||p' "rtl/tme_$build.f" | xargs -r grep -hv '^//'; grep -v -e '^//' -e '^-f ' "rtl/tme_$build.f")
+
+# The checker refuses inputs in its own folder, so they go one folder below
+rm -rf "$out" && mkdir -p "$out/in"
+params=()
+for param in "$@"; do params+=(-G "$param"); done
+gatesyn ref --top "$unit" $(printf -- '--blackbox %s ' $macros) "${params[@]}" \
+  --findings "$out/in/findings.txt" -o "$out/in/ref.v" $sources
+cp "$netlist" "$out/in/net.v"
+cat > "$out/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 2
+budget_wall_s: 3000
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+cd "$(realpath "$out")"
+eqcheck --config job.yaml
