@@ -98,12 +98,37 @@ module tme_hv_hring
     end
   end
 
+  // Each slot registers its own copy of the row, address and bank enables, so the write does
+  // not fan out from one register to every macro of the ring. The RAM write comes a cycle after
+  // wr_valid_i, long before the search reads the strip.
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    logic [Banks-1:0] bank_write_q;
+    logic [AddrBits-1:0] slot_addr_q;
+    strip_row_t slot_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_write_q <= '0;
+      end else begin
+        for (int bank = 0; bank < Banks; bank++) begin
+          bank_write_q[bank] <= wr_valid_i && wr_slot_i == SlotBits'(slot) &&
+              wr_row_i[1:0] == 2'(bank);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid_i && wr_slot_i == SlotBits'(slot)) begin
+        slot_addr_q <= AddrBits'(wr_row_i[7:2]);
+        slot_data_q <= wr_data_i;
+      end
+    end
+
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic write;
       logic read;
 
-      assign write = wr_valid_i && wr_slot_i == SlotBits'(slot) && wr_row_i[1:0] == 2'(bank);
+      assign write = bank_write_q[bank];
       assign read  = rd_valid_i && (hit_a[slot] || hit_b[slot]) && want[bank];
 
       tme_ram_sp #(
@@ -113,8 +138,8 @@ module tme_hv_hring
           .clk_i  (clk_i),
           .en_i   (write || read),
           .we_i   (write),
-          .addr_i (write ? AddrBits'(wr_row_i[7:2]) : read_addr[bank]),
-          .wdata_i(wr_data_i),
+          .addr_i (write ? slot_addr_q : read_addr[bank]),
+          .wdata_i(slot_data_q),
           .rdata_o(bank_data[slot][bank])
       );
 

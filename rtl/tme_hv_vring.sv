@@ -118,7 +118,34 @@ module tme_hv_vring
 
   word_t [Slots-1:0][PairBanks-1:0][BlockBanks-1:0] bank_data;
 
+  // Each slot registers its own copy of the column pair, address and bank enables, so the
+  // column that leaves the array does not fan out to every macro of the ring in its own cycle.
+  // The RAM write comes a cycle after wr_valid_i, and the transposition drains before any read.
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    logic [PairBanks-1:0][BlockBanks-1:0] bank_write_q;
+    logic [AddrBits-1:0] slot_addr_q;
+    word_t slot_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_write_q <= '0;
+      end else begin
+        for (int pair = 0; pair < PairBanks; pair++) begin
+          for (int bank = 0; bank < BlockBanks; bank++) begin
+            bank_write_q[pair][bank] <= wr_valid_i && wr_slot_i == SlotBits'(slot) &&
+                wr_pair_i[0] == 1'(pair) && block_bank(wr_block_i) == 2'(bank);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid_i && wr_slot_i == SlotBits'(slot)) begin
+        slot_addr_q <= {wr_block_i >= 3'd3, wr_pair_i[4:1]};
+        slot_data_q <= wr_data_i;
+      end
+    end
+
     for (genvar pair = 0; pair < PairBanks; pair++) begin : g_pair
       logic use_a;
       logic use_b;
@@ -129,15 +156,10 @@ module tme_hv_vring
       for (genvar bank = 0; bank < BlockBanks; bank++) begin : g_bank
         logic write;
         logic read;
-        logic [AddrBits-1:0] write_addr;
         logic [AddrBits-1:0] read_addr;
 
-        assign write = wr_valid_i && wr_slot_i == SlotBits'(slot) &&
-            wr_pair_i[0] == 1'(pair) && block_bank(
-            wr_block_i
-        ) == 2'(bank);
+        assign write = bank_write_q[pair][bank];
         assign read = rd_valid_i && (use_a || use_b);
-        assign write_addr = {wr_block_i >= 3'd3, wr_pair_i[4:1]};
         assign read_addr = {upper[bank], use_a ? rd_col_a_i[5:2] : rd_col_b_i[5:2]};
 
         tme_ram_sp #(
@@ -147,8 +169,8 @@ module tme_hv_vring
             .clk_i  (clk_i),
             .en_i   (write || read),
             .we_i   (write),
-            .addr_i (write ? write_addr : read_addr),
-            .wdata_i(wr_data_i),
+            .addr_i (write ? slot_addr_q : read_addr),
+            .wdata_i(slot_data_q),
             .rdata_o(bank_data[slot][pair][bank])
         );
 

@@ -283,12 +283,37 @@ module tme_win_ring
   assign write_bank = write_row_q & RowBits'(Banks - 1);
   assign write_addr = BankRowBits'(write_row_q >> BankBits);
 
+  // The edge padding and the fan-out to every macro of the ring do not fit one cycle, so each
+  // slot registers its own copy of the padded row, address and bank enables, and the RAM write
+  // comes a cycle after write_q. Readers only reach a slot long after it has landed.
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    logic [Banks-1:0] bank_write_q;
+    logic [BankRowBits-1:0] slot_addr_q;
+    row_t slot_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_write_q <= '0;
+      end else begin
+        for (int bank = 0; bank < Banks; bank++) begin
+          bank_write_q[bank] <= write_q && write_slot_q == SlotBits'(slot) &&
+              write_bank == RowBits'(bank);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write_q && write_slot_q == SlotBits'(slot)) begin
+        slot_addr_q <= write_addr;
+        slot_data_q <= padded;
+      end
+    end
+
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic write;
       logic read;
 
-      assign write = write_q && write_slot_q == SlotBits'(slot) && write_bank == RowBits'(bank);
+      assign write = bank_write_q[bank];
       assign read  = rd_en_i[slot][bank];
 
       tme_ram_sp #(
@@ -298,8 +323,8 @@ module tme_win_ring
           .clk_i  (clk_i),
           .en_i   (write || read),
           .we_i   (write),
-          .addr_i (write ? write_addr : rd_row_i[slot][bank]),
-          .wdata_i(padded),
+          .addr_i (write ? slot_addr_q : rd_row_i[slot][bank]),
+          .wdata_i(slot_data_q),
           .rdata_o(rd_data_o[slot][bank])
       );
 
