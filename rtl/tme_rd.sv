@@ -466,6 +466,7 @@ module tme_rd
   for (genvar s = 0; s < RdStreams; s++) begin : gen_assert
     assert property (front_count[s] <= FrontCountBits'(FrontDepth));
     assert property (track_push[s] |-> track_ready[s]);
+    assert property (SlotBits'(addr_tail_q[s] - addr_head_q[s]) == SlotBits'(track_count[s]));
     assert property (req_valid_i[s] |-> req_i[s].beats inside {[1 : RdMaxBeats]});
     assert property (req_valid_i[s] |-> req_i[s].addr[SizeLog-1:0] == '0);
     assert property (disable iff (!rst_ni || drop_i)
