@@ -631,8 +631,10 @@ CTU's last write, and tme_top joins it with the lanes' refined CTU in front of
 tme_out. A CTU takes 64 beats, far fewer cycles than its refinement, so the
 buffers stall the lanes only when the record sink is slow.
 
-Job start and abort clear the pipeline and the buffer counts. A job without
-the bi-prediction flag takes no beat.
+An abort clears the pipeline and the done tokens but keeps the buffers,
+because tme_out sends a record that it has begun to its end and reads its
+entries after the abort. A job start clears everything. A job without the
+bi-prediction flag takes no beat.
 
 .. list-table::
    :header-rows: 1

@@ -127,26 +127,35 @@ module tme_bi
     if (!rst_ni) begin
       beat_q <= '0;
       in_buffer_q <= 1'b0;
-      read_buffer_q <= 1'b0;
-      held_q <= '0;
-      full_q <= '0;
       pending_q <= '0;
     end else if (flush) begin
       beat_q <= '0;
       in_buffer_q <= 1'b0;
-      read_buffer_q <= 1'b0;
-      held_q <= '0;
-      full_q <= '0;
       pending_q <= '0;
     end else begin
       if (accept) begin
         beat_q <= beat_q + 1'b1;
         if (beat_q == BeatBits'(BeatsPerCtu - 1)) in_buffer_q <= !in_buffer_q;
       end
+      pending_q <= pending_q + 2'(ctu_written) - 2'(done_take);
+    end
+  end
+
+  // An abort keeps the read side, because tme_out finishes a record that it has begun to send
+  // and reads its entries after the abort. Only a job start frees the buffers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_buffer_q <= 1'b0;
+      held_q <= '0;
+      full_q <= '0;
+    end else if (job_start_i) begin
+      read_buffer_q <= 1'b0;
+      held_q <= '0;
+      full_q <= '0;
+    end else begin
       if (res_release_i) read_buffer_q <= !read_buffer_q;
       held_q <= held_q + 2'(accept && ctu_start) - 2'(res_release_i);
       full_q <= full_q + 2'(ctu_written) - 2'(res_release_i);
-      pending_q <= pending_q + 2'(ctu_written) - 2'(done_take);
     end
   end
 

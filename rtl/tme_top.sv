@@ -117,6 +117,14 @@ module tme_top
   logic         [               Lanes-1:0][   FmeSlots-1:0][ 7:0][Bits-1:0] fme_src_data;
   logic                                                                     refined_valid;
   logic                                                                     refined_ready;
+  logic         [               Lanes-1:0]                                  bi_valid;
+  logic         [               Lanes-1:0]                                  bi_ready;
+  bi_block_t    [               Lanes-1:0][   FmeSlots-1:0]                 bi_blocks;
+  logic         [               Lanes-1:0][ LambdaBits-1:0]                 bi_lambda;
+  logic                                                                     bi_job;
+  logic                                                                     bi_done_valid;
+  logic                                                                     bi_done_ready;
+  logic                                                                     bi_idle;
   searched_t                                                                refined;
 
   // Output stage
@@ -127,6 +135,8 @@ module tme_top
   logic                                                                     out_ready;
   searched_t                                                                out_ctu;
   logic                                                                     out_idle;
+  logic                                                                     out_tok_valid;
+  logic                                                                     out_tok_ready;
   logic                                                                     line_valid;
   line_update_t                                                             line;
   logic                                                                     line_done;
@@ -429,6 +439,10 @@ module tme_top
         .res_addr_i   (res_addr[lane]),
         .res_o        (res[lane]),
         .res_release_i(res_release[lane]),
+        .bi_valid_o   (bi_valid[lane]),
+        .bi_ready_i   (bi_ready[lane]),
+        .bi_o         (bi_blocks[lane]),
+        .bi_lambda_o  (bi_lambda[lane]),
         .ctu_y_o      (fme_ctu_y[lane]),
         .src_buffer_o (fme_src_buffer[lane]),
         .idle_o       (fme_idle[lane])
@@ -512,6 +526,51 @@ module tme_top
 
   assign refine_done = refined_valid && refined_ready;
 
+  // Bi-prediction of both lanes' final predictions, joined with the refined CTU before the
+  // output stage
+  assign bi_job = Cfg.Bi && job.bi;
+
+  if (Cfg.Bi) begin : g_bi
+    tme_bi #(
+        .Cfg(Cfg)
+    ) u_bi (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .job_i        (job),
+        .job_start_i  (job_start),
+        .abort_i      (abort),
+        .valid_i      (bi_valid),
+        .ready_o      (bi_ready),
+        .block_i      (bi_blocks),
+        .lambda_i     (bi_lambda),
+        .res_addr_i   (bi_addr),
+        .res_o        (bi_res),
+        .res_release_i(bi_release),
+        .done_valid_o (bi_done_valid),
+        .done_ready_i (bi_done_ready),
+        .idle_o       (bi_idle)
+    );
+  end else begin : g_no_bi
+    logic unused_bi;
+    assign unused_bi = ^{bi_valid, bi_blocks, bi_lambda, bi_addr, bi_release, bi_done_ready};
+    assign bi_ready = '1;
+    assign bi_res = '0;
+    assign bi_done_valid = 1'b0;
+    assign bi_idle = 1'b1;
+  end
+
+  tme_join #(
+      .Lanes(2)
+  ) u_bi_join (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enabled_i  ({bi_job, 1'b1}),
+      .in_valid_i ({bi_done_valid, refined_valid}),
+      .in_ready_o ({bi_done_ready, refined_ready}),
+      .out_valid_o(out_tok_valid),
+      .out_ready_i(out_tok_ready)
+  );
+
   // Output stage
   tme_out #(
       .Cfg      (Cfg),
@@ -523,8 +582,8 @@ module tme_top
       .job_i        (job),
       .job_start_i  (job_start),
       .abort_i      (abort),
-      .tok_valid_i  (refined_valid),
-      .tok_ready_o  (refined_ready),
+      .tok_valid_i  (out_tok_valid),
+      .tok_ready_o  (out_tok_ready),
       .tok_i        (refined.token),
       .info_i       (refined.info),
       .mark_valid_i (mark_valid),
@@ -603,9 +662,6 @@ module tme_top
 
   assign job_end = job_end_wait_q && !rec_port_valid;
 
-  // Bi-prediction results, none until tme_bi is connected
-  assign bi_res  = '0;
-
   // Unused status
   logic unused_status;
   // Lanes refine the same CTU, so lane 0 gives the token and the source buffer
@@ -618,7 +674,7 @@ module tme_top
     end
   end
 
-  assign unused_status = ^{busy, fetch_count, searched_count, unused_lanes, bi_addr, bi_release};
+  assign unused_status = ^{busy, fetch_count, searched_count, unused_lanes};
 
   // Abort drain
   logic abort_pending_q;
@@ -634,7 +690,7 @@ module tme_top
   end
 
   assign abort_done = abort_pending_q && rd_idle && win_idle && out_idle && (&fme_idle) &&
-      !rec_port_valid;
+      bi_idle && !rec_port_valid;
 
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q_ready |-> fetch_q_valid);

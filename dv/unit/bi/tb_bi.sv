@@ -83,7 +83,11 @@ module tb_bi;
   int beats_taken[2];
   int tokens_taken;
   int released;
+  int reads_after_stop;
+  int entries_read;
   bit stop;
+  bit hold_reader;
+  bit reading;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -262,7 +266,10 @@ module tb_bi;
     beats_taken = '{0, 0};
     tokens_taken = 0;
     released = 0;
+    reads_after_stop = 0;
     stop = 0;
+    hold_reader = 0;
+    reading = 0;
     @(negedge clk);
     job_start = 1'b1;
     valid = '0;
@@ -310,7 +317,9 @@ module tb_bi;
     valid[l] = 1'b0;
   endtask
 
-  // tme_out's side: take the token, read every entry in a random order, release later
+  // tme_out's side: take the token, read every entry in a random order, release later. A CTU
+  // whose token was taken before an abort is read to its end, as tme_out finishes a record it
+  // has begun, but it is not released.
   task automatic read_results();
     for (int n = 0; n < ctus && !stop; n++) begin
       int order[BiEntries];
@@ -318,7 +327,11 @@ module tb_bi;
       while (!done_valid && !stop) @(negedge clk);
       if (stop) break;
       repeat ($urandom_range(0, done_delay_max)) @(negedge clk);
+      while (hold_reader && !stop) @(negedge clk);
+      if (stop) break;
       done_ready = 1'b1;
+      reading = 1;
+      entries_read = 0;
       @(posedge clk);
       check(done_valid, "done token withdrawn");
       check(beats_taken[0] >= Beats * (n + 1) && beats_taken[1] >= Beats * (n + 1), $sformatf(
@@ -334,6 +347,8 @@ module tb_bi;
         e = order[i];
         while ($urandom_range(1, 100) <= read_gap_pct) @(negedge clk);
         @(negedge clk);
+        entries_read = i + 1;
+        if (stop) reads_after_stop++;
         check(
             res.valid && res.sad == BiSadBits'(expected[n][e].sad) &&
                   res.satd == BiSatdBits'(expected[n][e].satd) &&
@@ -353,11 +368,18 @@ module tb_bi;
             ));
         if (i + 1 < BiEntries) res_addr = BiEntryBits'(order[i+1]);
       end
+      if (stop) begin
+        reading = 0;
+        break;
+      end
       repeat ($urandom_range(0, release_delay_max)) @(negedge clk);
-      res_release = 1'b1;
-      @(negedge clk);
-      res_release = 1'b0;
-      released++;
+      if (!stop) begin
+        res_release = 1'b1;
+        @(negedge clk);
+        res_release = 1'b0;
+        released++;
+      end
+      reading = 0;
     end
   endtask
 
@@ -389,18 +411,29 @@ module tb_bi;
 
   // Abort, or start the next job, at a random point of the streams, then check that nothing is
   // left and that a beat still offered after an abort is not taken before the next job starts
-  task automatic run_aborted_job(input bit restart);
+  task automatic run_aborted_job(input bit restart, input bit mid_read);
     int target;
+    int read_target;
     ctus = 3;
     new_job(1'b1);
     target = $urandom_range(1, 3 * Beats - 1);
+    read_target = $urandom_range(1, BiEntries - 1);
     fork
       drive_lane(0);
       drive_lane(1);
       read_results();
       begin
-        wait (beats_taken[0] >= target);
-        repeat ($urandom_range(0, 20)) @(negedge clk);
+        if (mid_read) begin
+          wait (reading && entries_read >= read_target);
+        end else begin
+          wait (beats_taken[0] >= target);
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+        end
+        if (restart) begin
+          hold_reader = 1;
+          @(negedge clk);
+          while (reading) @(negedge clk);
+        end
         if (restart) begin
           job_start = 1'b1;
           valid = '0;
@@ -414,6 +447,8 @@ module tb_bi;
       end
     join_any
     wait (stop);
+    @(negedge clk);
+    wait (!reading);
     @(negedge clk);
     disable fork;
     abort = 1'b0;
@@ -431,8 +466,9 @@ module tb_bi;
         check(ready == '0, "beat taken after the abort");
       end
     end
-    $display("tb_bi: %s after %0d and %0d beats, %0d tokens", restart ? "restarted" : "aborted",
-             beats_taken[0], beats_taken[1], tokens_taken);
+    $display("tb_bi: %s after %0d and %0d beats, %0d tokens, %0d entries read after it",
+             restart ? "restarted" : "aborted", beats_taken[0], beats_taken[1], tokens_taken,
+             reads_after_stop);
   endtask
 
   // A job without bi-prediction never takes a beat; the abort lets the lanes withdraw the offer
@@ -497,7 +533,7 @@ module tb_bi;
       "abort": begin
         for (int n = 0; n < 6; n++) begin
           pace(n < 2, n == 0);
-          run_aborted_job(n >= 4);
+          run_aborted_job(n >= 4, n % 2 == 1 && n < 4);
           pace(1'b0, 1'b0);
           run_job(2);
         end
