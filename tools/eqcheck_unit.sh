@@ -7,7 +7,8 @@ shift 4
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=$(ls "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* | sed "s/.*/'&'/" | paste -sd,)
 macros=$(sed -n 's|.*/\(fake[a-z0-9]*_[0-9x]*\)\.sv$|\1|p' rtl/macros_sim.f)
-sources=$(sed -n 's|^-f ||p' "rtl/tme_$build.f" | xargs -r grep -hv '^//'; grep -v -e '^//' -e '^-f ' "rtl/tme_$build.f")
+sources=$(grep -v '^//' rtl/macros_sim.f; sed -n 's|^-f ||p' "rtl/tme_$build.f" | xargs -r grep -hv '^//'
+  grep -v -e '^//' -e '^-f ' "rtl/tme_$build.f")
 
 # The checker refuses inputs in its own folder, so they go one folder below
 rm -rf "$out" && mkdir -p "$out/in"
