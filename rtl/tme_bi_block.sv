@@ -24,7 +24,8 @@ module tme_bi_block
 
   // Every partial sum of coefficient magnitudes is at most 8 * 8 * 8 * 1023 < 2^19, because the
   // sum over the block is bounded by the L2 norm of the transform, so the SATD tree stays at 19
-  // bits instead of growing a bit per level.
+  // bits instead of growing a bit per level. The full sum is even, since all 64 coefficients
+  // have the parity of the block's residual sum, so its last stage keeps only the half.
   localparam int unsigned MagBits = 19;
 
   typedef logic signed [16:0] sum_t;
@@ -167,7 +168,7 @@ module tme_bi_block
   // SATD tree, two levels a cycle
   logic [15:0][17:0] mag16_q;
   logic [3:0][MagBits-1:0] mag4_q;
-  logic [MagBits-1:0] mag1_q;
+  logic [MagBits-2:0] half_q;
   logic [SadBlockBits-1:0] sad_8_q;
   logic [SadBlockBits-1:0] sad_9_q;
   logic [SadBlockBits-1:0] sad_10_q;
@@ -181,15 +182,15 @@ module tme_bi_block
       mag4_q[k] <= MagBits'(mag16_q[4*k]) + MagBits'(mag16_q[4*k+1]) +
           MagBits'(mag16_q[4*k+2]) + MagBits'(mag16_q[4*k+3]);
     end
-    mag1_q   <= mag4_q[0] + mag4_q[1] + mag4_q[2] + mag4_q[3];
+    half_q   <= (MagBits - 1)'((mag4_q[0] + mag4_q[1] + mag4_q[2] + mag4_q[3]) >> 1);
     sad_8_q  <= sad_7_q;
     sad_9_q  <= sad_8_q;
     sad_10_q <= sad_9_q;
   end
 
-  // HM normalization of an 8x8 block
+  // HM normalization of an 8x8 block, (sum + 2) >> 2 on the halved sum
   always_ff @(posedge clk_i) begin
-    satd_o <= SatdBlockBits'((mag1_q + MagBits'(2)) >> 2);
+    satd_o <= SatdBlockBits'((half_q + 1'b1) >> 1);
     sad_o  <= sad_10_q;
   end
 
