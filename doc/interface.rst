@@ -370,7 +370,9 @@ store, the line buffer is cleared and fetching starts. A rejected job sets
 REJECT_INFO and INT_STATUS.rejected and is dropped, and the next job is
 validated. A job ends when its last record has been accepted by the sink and
 the last write response of its motion field has arrived. DONE_INFO and
-INT_STATUS.done are then set, and the next job can start in the following cycle.
+INT_STATUS.done are then set, and the next job can start two cycles later. The
+gap lets an error in the job's last write response reach ERR_ADDR and ERR_INFO
+before the next job clears them.
 
 Validation
 ~~~~~~~~~~
@@ -444,9 +446,10 @@ validated after the drain.
 Job statistics and error capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-CYCLES counts the rising clock edges from the edge that makes the job the
-running job (STATUS.busy and SHADOW are set by it) to the edge that sets
-INT_STATUS.done for it. BUDGET_INFO counts the job's records accepted by the
+CYCLES counts the rising clock edges after the edge that makes the job the
+running job (STATUS.busy and SHADOW are set by it), up to and including the
+edge that sets INT_STATUS.done for it. A job that completed on the edge after
+its start would read 1. BUDGET_INFO counts the job's records accepted by the
 sink with the budget-stop flag of lane 0 or lane 1 set. Both registers are
 written together with DONE_INFO when a job completes. While a job runs they
 still hold the figures of the previous completed job, and an aborted or

@@ -49,7 +49,7 @@ tme_regs
      - Level interrupt
    * - job_o, job_start_o, abort_o
      - out
-     - Running job, start pulse, abort pulse
+     - Running job, start pulse, abort pulse (all from registers)
    * - busy_o
      - out
      - A job runs or drains
@@ -68,6 +68,15 @@ tme_regs
    * - marked_i, wr_err_i
      - in
      - Pulses: a marked record was accepted, a write response was an error
+   * - budget_stop_i
+     - in
+     - Pulse: a record with a lane budget-stop flag was accepted
+   * - rd_err_valid_i, rd_err_i
+     - in
+     - ``err_report_t`` of the first error beat of a read burst, a cycle after the beat
+   * - wr_err_valid_i, wr_err_i
+     - in
+     - ``err_report_t`` of a write error response, a cycle after the response
 
 tme_rd
 ------
@@ -98,6 +107,10 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
    * - drop_i
      - in
      - Abort: issue nothing more, and drop the data of outstanding bursts
+   * - err_valid_o, err_o
+     - out
+     - ``err_report_t`` of the first error beat of each burst, with its ARADDR
+       and stream, a cycle after the beat
    * - idle_o
      - out
      - No burst outstanding and nothing waiting
@@ -325,6 +338,10 @@ Packs records, writes the motion field, and reports job end.
    * - record_done_o, job_end_o, marked_o, wr_err_o, idle_o
      - out
      - Pulses and level to tme_regs and tme_top
+   * - budget_stop_o, wr_err_report_o
+     - out
+     - Pulse for an accepted record with a lane budget-stop flag, and the
+       ``err_report_t`` of a write error with its AWADDR, to tme_regs
 
 tme_fme
 -------
@@ -335,6 +352,13 @@ cheapest split of every CU of 16 and above, and hands the CTU on to tme_out
 with a result buffer that tme_out reads through the same ports it would use on
 tme_mvp. With the job's refinement flag clear the copy is all it does, so the
 integer results pass through unchanged.
+
+The unit is built from tme_fme_table (the walk of the PU order during the copy,
+the split choice and the integer MVs of each group), tme_fme_issue (the group
+buffers and the issue of regions to the slots), one tme_fme_load and
+tme_fme_slot per slot, tme_fme_track (sums, costs and winners), tme_fme_result
+(the write-out of the winners and the result RAM) and, in the large build,
+tme_fme_final (the final pass and the stream to tme_bi).
 
 Datapath
 ~~~~~~~~
@@ -433,7 +457,7 @@ takes T = ceil(R / S) cycles per position, 9T for the half step and 8T for the
 quarter step.
 
 The winner of a half step is known only after the filter, transform, sum and
-compare pipeline, which is 14 cycles deep. We therefore interleave the groups
+compare pipeline, which is 16 cycles deep. We therefore interleave the groups
 so that each group's quarter step follows the half step of the next group:
 
 ``H(0) H(1) Q(0) H(2) Q(1) H(3) Q(2) ... H(21) Q(20) Q(21)``
@@ -456,13 +480,14 @@ regions, so the pass is 64 slot cycles per CTU.
 
 The pass takes the 14-bit intermediate samples off the slots after the
 vertical filter, ahead of the rounding and the SATD, and writes them with the
-source block into a FIFO of four beats. The slot pipeline cannot stop, so a
-pass cycle is issued only against a free place in the FIFO, and it takes the
+source block into a buffer of two beats. The slot pipeline cannot stop, so a
+pass cycle is issued only against a free place in the buffer, and it takes the
 slots for that cycle ahead of the running step, which simply resumes in the
 next cycle. A quarter step does not start while a pass is still waiting to be
 issued, and a group's patch buffer is freed only after its pass. With an
-always-ready tme_bi the pass adds 44 cycles to a CTU (2,871 instead of 2,827),
-and a deeper FIFO gains nothing.
+always-ready tme_bi the pass adds 94 cycles to a CTU (2,958 instead of
+2,864). A buffer of four beats would save about 50 of them, at twice the
+13,700 flops of the two-beat buffer.
 
 .. list-table:: Final-prediction stream, one per lane
    :header-rows: 1
@@ -489,7 +514,7 @@ each quarter its 32x32, its four 16x16 CUs and its sixteen 8x8 CUs in
 z-order, and the blocks of an entry in raster order. A beat is therefore four
 consecutive blocks of one large PU, or one 16x16 PU, or four 8x8 PUs, and a
 CTU is 64 beats. The lane offers the CTU to tme_out only after its last beat
-has been taken. An abort or a job start empties the FIFO, and results still in
+has been taken. An abort or a job start empties the buffer, and results still in
 the slots are dropped for the next 15 cycles. The small build has no pass, and
 its stream stays idle.
 
@@ -500,7 +525,9 @@ The slots need 17 x 120 = 2,040 cycles per CTU in the large build and
 17 x 448 = 7,616 in the small one. A step also spends one cycle to latch the
 half-sample winners before it starts. One loader per slot needs 16 cycles per
 region, which is as much as the slots need for the region's 17 positions, so
-refinement is bound by the loader and not by the datapath. The unit testbench
+refinement is bound by the loader and not by the datapath. A loader also
+spends three cycles on describing the first region of each group before its
+reads start. The unit testbench
 grants every read at once and measures the cycles from the token's acceptance
 to the offer to tme_out:
 
@@ -511,13 +538,13 @@ to the offer to tme_out:
      - Large
      - Small
    * - Refinement on
-     - 2,827
-     - 9,375
+     - 2,864
+     - 9,414
    * - Refinement and bi-prediction on
-     - 2,871
+     - 2,958
      - none
    * - Refinement off, bi-prediction on
-     - 1,239
+     - 1,272
      - none
    * - Refinement off (copy only)
      - 341
@@ -527,8 +554,8 @@ to the offer to tme_out:
      - 12,549
 
 The cycles depend only on the build and the job's refinement and
-bi-prediction flags (with an always-ready tme_bi), never on
-the content, the chosen splits or the AMP flag, because a region that a split
+bi-prediction flags (with an always-ready tme_bi), never on the content, the
+chosen splits or the AMP flag, because a region that a split
 leaves idle or that clamping shortens still takes its 16 load cycles. The two
 lanes of the large build therefore finish every CTU in the same cycle. A loader
 that reads two reference rows a cycle would make refinement bound by the

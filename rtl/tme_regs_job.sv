@@ -106,6 +106,7 @@ module tme_regs_job
   logic job_start_q;
   logic job_done;
   logic drain_done;
+  logic ended_q;
   logic abort_hit;
   logic abort_miss;
   logic abort_late_q;
@@ -206,7 +207,9 @@ module tme_regs_job
       .reason_o (check_reason)
   );
 
-  assign decide = (val_state_q == ValDone) && !running_q;
+  // Hold the next start for one cycle after a job ends, because an error in its last write
+  // response reaches the error capture a cycle late and a start would clear it unseen
+  assign decide = (val_state_q == ValDone) && !running_q && !ended_q;
   assign start_job = decide && (val_reason_q == RejNone);
   assign reject_job = decide && (val_reason_q != RejNone);
 
@@ -220,6 +223,7 @@ module tme_regs_job
     if (!rst_ni) begin
       running_q <= 1'b0;
       draining_q <= 1'b0;
+      ended_q <= 1'b0;
       job_start_q <= 1'b0;
       abort_late_q <= 1'b0;
       abort_q <= 1'b0;
@@ -227,6 +231,7 @@ module tme_regs_job
       program_q <= '0;
     end else begin
       job_start_q  <= start_job;
+      ended_q <= job_done || drain_done;
       abort_late_q <= abort_hit && job_start_q;
       abort_q <= (abort_hit && !job_start_q) || abort_late_q;
       if (start_job) begin
