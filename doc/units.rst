@@ -574,10 +574,10 @@ latency) measures the whole pipeline:
      - Cycles per CTU
      - Target
    * - Large, 10 bits
-     - 2,879
+     - 2,916
      - 3,100
    * - Small, 8 bits
-     - 9,433
+     - 9,472
      - 12,500
 
 In the large build the period is longer than refinement alone, because the

@@ -73,7 +73,6 @@ module tme_fme
   localparam int unsigned MarkDepth = 8;
   localparam int unsigned LastGroup = Groups - 1;
   localparam int unsigned FlushCycles = 15;
-  localparam int unsigned BiDepth = 4;
 
   typedef enum logic [1:0] {
     FmeIdle,
@@ -337,8 +336,9 @@ module tme_fme
   tag_t [Slots-1:0] final_tag;
 
   tme_fme_issue #(
-      .Cfg  (Cfg),
-      .tag_t(tag_t)
+      .Cfg        (Cfg),
+      .tag_t      (tag_t),
+      .cycle_tag_t(cycle_tag_t)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -509,9 +509,9 @@ module tme_fme
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .stop_i      (stop),
-      .start_i     (accept),
       .refining_i  (refining),
       .copy_valid_i(copy_valid_q),
+      .copy_done_i (copy_done_q),
       .copy_index_i(copy_index_q),
       .copy_data_i (up_res_i),
       .step_done_i (step_done),
@@ -594,8 +594,7 @@ module tme_fme
   if (Cfg.Bi) begin : g_final
     tme_fme_final #(
         .Cfg  (Cfg),
-        .tag_t(tag_t),
-        .Depth(BiDepth)
+        .tag_t(tag_t)
     ) u_final (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),

@@ -3,15 +3,15 @@
 // Once a 2Nx2N group has its final MVs, we issue its regions once more at the final position,
 // four per cycle, and take the 14-bit intermediate samples off the slots ahead of the SATD. The
 // pass borrows single slot cycles from the running step, and it issues a cycle only against a
-// free place in the beat FIFO, because the slot pipeline cannot stop. Beats leave in entry order,
-// and the count of taken beats tells tme_fme when the CTU's stream is complete.
+// free place in the two-beat buffer, because the slot pipeline cannot stop. Beats leave in entry
+// order, and the count of taken beats tells tme_fme when the CTU's stream is complete.
 module tme_fme_final
   import tme_pkg::*;
   import tme_fme_pkg::*;
 #(
     parameter tme_cfg_t Cfg = TmeCfgLarge,
     parameter type tag_t = logic,
-    parameter int unsigned Depth = 4,
+    localparam int unsigned Depth = 2,
     localparam int unsigned Slots = Cfg.FmeRate / 64,
     localparam int unsigned Bits = Cfg.SampleBits,
     localparam int unsigned PerBuffer = MaxRegions / Slots,
@@ -127,10 +127,9 @@ module tme_fme_final
   end
 
   // Beats off the slots, with the MVD length against the unit's MVP
-  logic push;
-  logic in_ready;
+  logic  push;
+  logic  in_ready;
   beat_t beat;
-  logic [$clog2(Depth+1)-1:0] count;
 
   assign push = tap_valid_i && tap_tag_i[0].cycle.predict && !flush_i;
 
@@ -154,21 +153,42 @@ module tme_fme_final
     end
   end
 
-  tme_fifo #(
-      .T    (beat_t),
-      .Depth(Depth)
-  ) u_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (push),
-      .in_ready_o (in_ready),
-      .in_data_i  (beat),
-      .out_valid_o(bi_valid_o),
-      .out_ready_i(bi_ready_i),
-      .out_data_o (bi_o),
-      .count_o    (count)
-  );
+  // Two beats in flops, the head offered and the tail behind it. The credits never let a third
+  // beat arrive, and the stream holds the head until it is taken.
+  logic  head_valid_q;
+  logic  tail_valid_q;
+  beat_t head_q;
+  beat_t tail_q;
+
+  assign in_ready = !tail_valid_q;
+  assign bi_valid_o = head_valid_q;
+  assign bi_o = head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      head_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
+    end else if (pop) begin
+      head_valid_q <= tail_valid_q || push;
+      tail_valid_q <= tail_valid_q && push;
+    end else if (push) begin
+      head_valid_q <= 1'b1;
+      tail_valid_q <= head_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      head_q <= tail_valid_q ? tail_q : beat;
+      if (push) tail_q <= beat;
+    end else if (push) begin
+      if (head_valid_q) tail_q <= beat;
+      else head_q <= beat;
+    end
+  end
 
   assign pop = bi_valid_o && bi_ready_i;
 
@@ -188,7 +208,7 @@ module tme_fme_final
   assign taken_all_o = taken_q == ($clog2(Beats + 1))'(Beats);
 
   logic unused;
-  assign unused = ^{count, tap_tag_i};
+  assign unused = ^tap_tag_i;
 
   // Assertions
   a_push_room :

@@ -10,6 +10,7 @@ module tme_fme_issue
 #(
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     parameter type tag_t = logic,
+    parameter type cycle_tag_t = logic,
     localparam int unsigned Slots = Cfg.FmeRate / 64,
     localparam int unsigned PerBuffer = MaxRegions / Slots,
     localparam int unsigned PatchAddrBits = $clog2(3 * PerBuffer)
@@ -164,7 +165,8 @@ module tme_fme_issue
   logic [4:0] next_group;
   logic next_ready;
   logic all_issued;
-  qmv_t [GroupPus-1:0] center_q;
+  qmv_t [1:0][GroupPus-1:0] center_q;
+  group_ctx_t step_split_q;
   logic step_last;
 
   assign all_issued = half_next_q > 5'(LastGroup) && quarter_next_q > 5'(LastGroup);
@@ -196,6 +198,7 @@ module tme_fme_issue
       pos_q <= '0;
       time_q <= '0;
       center_q <= '0;
+      step_split_q <= '0;
     end else if (stop_i || !refining_i) begin
       issue_state_q <= IssueIdle;
       half_next_q <= '0;
@@ -216,8 +219,12 @@ module tme_fme_issue
         end
         IssueStart: begin
           issue_state_q <= IssueRun;
-          center_q <= best_mv_i[step_set_q];
-          pos_q <= '0;
+          if (step_quarter_q) center_q[step_set_q] <= best_mv_i[step_set_q];
+          // The region lookup takes the splits from its own copy, with no buffer select
+          for (int cu = 0; cu < GroupCus; cu++) begin
+            step_split_q[cu] <= '{split: ctx_q[step_buffer_q][cu].split, mv1: '0, mv0: '0};
+          end
+          pos_q  <= '0;
           time_q <= '0;
         end
         IssueRun: begin
@@ -236,22 +243,78 @@ module tme_fme_issue
     end
   end
 
-  // Regions of this cycle, one per slot
+  // Regions of this cycle, one per slot, worked out over two registered stages before their MVs
+  // and offsets are formed
+  typedef struct packed {
+    group_id_t  id;
+    logic [1:0] buffer;
+    logic [6:0] time_index;
+    logic [5:0] offset;
+    cycle_tag_t cycle;
+  } stage_t;
+
   logic issue_active;
   group_ctx_t step_ctx;
-  logic [5:0] step_offset;
+  region_part_t [Slots-1:0] issue_part;
+  logic part_valid_q;
+  stage_t part_q;
+  region_part_t [Slots-1:0] part_region_q;
+  logic stage_valid_q;
+  stage_t stage_q;
+  region_t [Slots-1:0] stage_region_q;
 
   assign issue_active = issue_state_q == IssueRun && !final_issue_i;
-  assign step_ctx = ctx_q[step_buffer_q];
-  assign step_offset = position_step(step_quarter_q, pos_q);
-
-  region_t [Slots-1:0] issue_region;
+  assign step_ctx = step_split_q;
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      issue_region[slot] = region_of(Cfg, step_id_q, 7'(32'(time_q) * Slots + slot), step_ctx);
+      issue_part[slot] = region_start(Cfg, step_id_q, 7'(32'(time_q) * Slots + slot), step_ctx);
     end
   end
+
+  // The stages hold while a final-pass cycle takes the slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+      part_q <= '0;
+      part_region_q <= '0;
+      stage_valid_q <= 1'b0;
+      stage_q <= '0;
+      stage_region_q <= '0;
+    end else if (stop_i) begin
+      part_valid_q  <= 1'b0;
+      stage_valid_q <= 1'b0;
+    end else if (!final_issue_i) begin
+      part_valid_q <= issue_active;
+      part_region_q <= issue_part;
+      part_q <= '{
+          id: step_id_q,
+          buffer: step_buffer_q,
+          time_index: time_q,
+          offset: position_step(step_quarter_q, pos_q),
+          cycle: '{
+              active: 1'b1,
+              predict: 1'b0,
+              set: step_set_q,
+              quarter_step: step_quarter_q,
+              first_pos: !step_quarter_q && pos_q == 4'd0,
+              last_of_pos: time_q == step_times - 1'b1,
+              last_of_step: step_last,
+              unit: (step_id_q.quarter == 3'd4) ? 3'd0 : step_id_q.quarter + 1'b1
+          }
+      };
+      stage_valid_q <= part_valid_q;
+      stage_q <= part_q;
+      for (int slot = 0; slot < Slots; slot++) begin
+        stage_region_q[slot] <= region_finish(part_q.id, part_region_q[slot]);
+      end
+    end
+  end
+
+  // Slot inputs: the final pass first, else the staged regions at their positions
+  group_ctx_t stage_ctx;
+
+  assign stage_ctx = ctx_q[stage_q.buffer];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,16 +327,16 @@ module tme_fme_issue
         logic signed [QmvBits-1:0] base_y;
         logic signed [QmvBits-1:0] off_x;
         logic signed [QmvBits-1:0] off_y;
-        mv = issue_region[slot].pu ? step_ctx[issue_region[slot].cu].mv1 : step_ctx[issue_region[slot].cu].mv0;
+        mv = stage_region_q[slot].pu ? stage_ctx[stage_region_q[slot].cu].mv1 : stage_ctx[stage_region_q[slot].cu].mv0;
         base_x = QmvBits'(mv.x) <<< 2;
         base_y = QmvBits'(mv.y) <<< 2;
-        off_x = QmvBits'($signed(step_offset[2:0]));
-        off_y = QmvBits'($signed(step_offset[5:3]));
-        if (step_quarter_q) begin
-          off_x += center_q[issue_region[slot].gp].x - base_x;
-          off_y += center_q[issue_region[slot].gp].y - base_y;
+        off_x = QmvBits'($signed(stage_q.offset[2:0]));
+        off_y = QmvBits'($signed(stage_q.offset[5:3]));
+        if (stage_q.cycle.quarter_step) begin
+          off_x += center_q[stage_q.cycle.set][stage_region_q[slot].gp].x - base_x;
+          off_y += center_q[stage_q.cycle.set][stage_region_q[slot].gp].y - base_y;
         end
-        slot_valid_o[slot] <= (final_issue_i || (issue_active && issue_region[slot].valid)) && !stop_i;
+        slot_valid_o[slot] <= (final_issue_i || (stage_valid_q && stage_region_q[slot].valid)) && !stop_i;
         if (final_issue_i) begin
           slot_addr_o[slot] <= final_addr_i;
           slot_offset_o[slot] <= final_offset_i[slot];
@@ -281,28 +344,21 @@ module tme_fme_issue
           slot_quad_o[slot] <= 1'b0;
           slot_tag_o[slot] <= final_tag_i[slot];
         end else begin
-          slot_addr_o[slot] <= PatchAddrBits'(32'(step_buffer_q) * PerBuffer + 32'(time_q));
+          slot_addr_o[slot] <= PatchAddrBits'(32'(stage_q.buffer) * PerBuffer +
+                                             32'(stage_q.time_index));
           slot_offset_o[slot] <= {off_y[2:0], off_x[2:0]};
-          slot_mask_o[slot] <= issue_region[slot].mask;
-          slot_quad_o[slot] <= issue_region[slot].quad;
+          slot_mask_o[slot] <= stage_region_q[slot].mask;
+          slot_quad_o[slot] <= stage_region_q[slot].quad;
           slot_tag_o[slot].slot <= '{
-              valid: issue_region[slot].valid,
-              gp: issue_region[slot].gp,
+              valid: stage_region_q[slot].valid,
+              gp: stage_region_q[slot].gp,
               mv: '{x: base_x + off_x, y: base_y + off_y},
               entry: '0,
               first: 1'b0,
               last: 1'b0
           };
-          slot_tag_o[slot].cycle <= '{
-              active: issue_active && !stop_i,
-              predict: 1'b0,
-              set: step_set_q,
-              quarter_step: step_quarter_q,
-              first_pos: !step_quarter_q && pos_q == 4'd0,
-              last_of_pos: time_q == step_times - 1'b1,
-              last_of_step: step_last,
-              unit: (step_id_q.quarter == 3'd4) ? 3'd0 : step_id_q.quarter + 1'b1
-          };
+          slot_tag_o[slot].cycle <= stage_q.cycle;
+          slot_tag_o[slot].cycle.active <= stage_valid_q && !stop_i;
         end
       end
     end
@@ -313,6 +369,6 @@ module tme_fme_issue
   assign buffer_id_o = buffer_id_q;
 
   logic unused;
-  assign unused = ^issue_region;
+  assign unused = ^{stage_region_q, stage_q.id};
 
 endmodule

@@ -49,9 +49,11 @@ module tme_fme_load
     output logic [PatchBits-1:0] wr_data_o
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LoadIdle,
     LoadDescribe,
+    LoadFinish,
+    LoadFirst,
     LoadRead
   } load_state_e;
 
@@ -82,13 +84,25 @@ module tme_fme_load
   logic [6:0] next_region;
   region_t desc;
 
-  // The next region is described during the last cycle of the current one. A region that the
-  // chosen split leaves idle takes its 16 cycles without reads, which keeps the cycles of a CTU
-  // the same whatever the split.
+  // The next region is described ahead in two registered halves, and its rows are worked out
+  // from the description when the current region completes, so the lookup and the row span
+  // never share a cycle. A region that the chosen split leaves idle takes its 16 cycles without
+  // reads, which keeps the cycles of a CTU the same whatever the split.
+  logic [6:0] look_q;
+  region_part_t part_q;
+  region_t ahead_q;
+  imv_t ahead_mv_q;
+
   assign regions = group_regions(Cfg, group_kind(id_q));
-  assign next_region = (state_q == LoadDescribe) ? region_q : region_q + 7'(Slots);
-  assign desc = region_of(Cfg, id_q, next_region, ctx_q);
-  assign next_mv = desc.pu ? ctx_q[desc.cu].mv1 : ctx_q[desc.cu].mv0;
+  assign next_region = region_q + 7'(Slots);
+  assign desc = region_finish(id_q, part_q);
+  assign next_mv = part_q.pu ? ctx_q[part_q.cu].mv1 : ctx_q[part_q.cu].mv0;
+
+  always_ff @(posedge clk_i) begin
+    part_q <= region_start(Cfg, id_q, look_q, ctx_q);
+    ahead_q <= desc;
+    ahead_mv_q <= next_mv;
+  end
 
   // Rows of the next patch. Rows outside the picture or the ring take the nearest edge row, so we
   // read the span of distinct rows once and write each edge row into every patch row that takes
@@ -99,25 +113,38 @@ module tme_fme_load
 
   logic signed [14:0] ctu_top;
   logic signed [14:0] ring_top;
-  logic signed [14:0] ring_first;
-  logic signed [14:0] ring_last;
   logic signed [14:0] picture_last;
+  logic signed [14:0] ctu_top_q;
+  logic signed [14:0] ring_first_q;
+  logic signed [14:0] ring_last_q;
   logic signed [14:0] patch_top;
   logic signed [14:0] patch_bottom;
   logic signed [14:0] span_end;
 
   assign ctu_top = $signed({3'd0, ctu_y_i, 6'd0});
   assign ring_top = ctu_top - 15'(Above);
-  assign ring_first = (ring_top < 0) ? 15'sd0 : ring_top;
   assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
-  assign ring_last = (ring_top + 15'(Rows - 1) > picture_last) ? picture_last :
-      ring_top + 15'(Rows - 1);
-  assign patch_top = ctu_top + 15'(desc.y) + 15'(next_mv.y) - 15'(PatchMargin);
+
+  // The CTU and the job hold while the loader runs, so their bounds are registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctu_top_q <= '0;
+      ring_first_q <= '0;
+      ring_last_q <= '0;
+    end else begin
+      ctu_top_q <= ctu_top;
+      ring_first_q <= (ring_top < 0) ? 15'sd0 : ring_top;
+      ring_last_q <= (ring_top + 15'(Rows - 1) > picture_last) ? picture_last :
+          ring_top + 15'(Rows - 1);
+    end
+  end
+
+  assign patch_top = ctu_top_q + 15'(ahead_q.y) + 15'(ahead_mv_q.y) - 15'(PatchMargin);
   assign patch_bottom = patch_top + 15'(PatchSide - 1);
-  assign span_start = 13'((patch_top < ring_first) ? ring_first :
-                          (patch_top > ring_last) ? ring_last : patch_top);
-  assign span_end = (patch_bottom < ring_first) ? ring_first :
-      (patch_bottom > ring_last) ? ring_last : patch_bottom;
+  assign span_start = 13'((patch_top < ring_first_q) ? ring_first_q :
+                          (patch_top > ring_last_q) ? ring_last_q : patch_top);
+  assign span_end = (patch_bottom < ring_first_q) ? ring_first_q :
+      (patch_bottom > ring_last_q) ? ring_last_q : patch_bottom;
   assign span_skip = 4'($signed({2'b00, span_start}) - patch_top);
   assign span_last = 4'(span_end - $signed({2'b00, span_start}));
 
@@ -127,6 +154,7 @@ module tme_fme_load
       id_q <= '0;
       ctx_q <= '0;
       region_q <= '0;
+      look_q <= '0;
       base_q <= '0;
       index_q <= '0;
       row_q <= '0;
@@ -147,13 +175,21 @@ module tme_fme_load
             id_q <= id_i;
             ctx_q <= ctx_i;
             region_q <= 7'(Slot);
+            look_q <= 7'(Slot);
             base_q <= AddrBits'(32'(buffer_i) * PerBuffer);
             index_q <= '0;
           end
         end
         LoadDescribe: begin
-          desc_q <= desc;
-          mv_q <= next_mv;
+          state_q <= LoadFinish;
+        end
+        LoadFinish: begin
+          state_q <= LoadFirst;
+        end
+        LoadFirst: begin
+          desc_q <= ahead_q;
+          mv_q <= ahead_mv_q;
+          look_q <= next_region;
           span_start_q <= span_start;
           span_skip_q <= span_skip;
           span_last_q <= span_last;
@@ -168,8 +204,8 @@ module tme_fme_load
           ref_done_q <= ref_done;
           src_done_q <= src_done;
           if (complete) begin
-            desc_q <= desc;
-            mv_q <= next_mv;
+            desc_q <= ahead_q;
+            mv_q <= ahead_mv_q;
             span_start_q <= span_start;
             span_skip_q <= span_skip;
             span_last_q <= span_last;
@@ -177,6 +213,7 @@ module tme_fme_load
             ref_done_q <= '0;
             src_done_q <= '0;
             region_q <= next_region;
+            look_q <= look_q + 7'(Slots);
             index_q <= index_q + 1'b1;
             if (next_region >= regions) state_q <= LoadIdle;
           end

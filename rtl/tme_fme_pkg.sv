@@ -194,25 +194,37 @@ package tme_fme_pkg;
     return 4'((side + 7'd7) >> 3);
   endfunction
 
-  // Region r of a group: its CU, PU and 8x8 area, with the 4x4 mask
-  function automatic region_t region_of(tme_cfg_t cfg, group_id_t id, logic [6:0] r,
-                                        group_ctx_t ctx);
-    group_kind_e        kind;
-    region_t            region;
-    logic        [ 3:0] cu;
-    logic        [ 6:0] index;
-    logic        [ 6:0] n;
-    rect_t              rect;
-    rect_t              first;
-    logic        [ 6:0] first_regions;
-    logic        [ 3:0] cols;
-    logic        [ 3:0] a;
-    logic        [ 3:0] b;
-    logic        [11:0] origin;
+  // A third of a region number, rounded down, exact below 64 where every region number lies
+  function automatic logic [6:0] third(logic [6:0] v);
+    return 7'((14'(v) * 14'd43) >> 7);
+  endfunction
+
+  // Region r of a group in two halves, each short enough for a cycle: first its CU, PU, place in
+  // the PU and the PU's rectangle, then its row and column, origin and 4x4 mask
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] cu;
+    logic       pu;
+    logic [6:0] index;
+    logic [5:0] x;
+    logic [5:0] y;
+    rect_t      rect;
+  } region_part_t;
+
+  function automatic region_part_t region_start(tme_cfg_t cfg, group_id_t id, logic [6:0] r,
+                                                group_ctx_t ctx);
+    group_kind_e         kind;
+    region_part_t        part;
+    logic         [ 3:0] cu;
+    logic         [ 6:0] index;
+    logic         [ 6:0] n;
+    rect_t               first;
+    logic         [ 6:0] first_regions;
+    logic         [11:0] origin;
 
     kind = group_kind(id);
     n = cu_side(kind);
-    region = '0;
+    part = '0;
 
     case (kind)
       Kind2N16: begin
@@ -221,14 +233,8 @@ package tme_fme_pkg;
       end
       KindSplit16: begin
         if (cfg.Amp) begin
-          cu = '0;
-          index = r;
-          for (int step = 0; step < 3; step++) begin
-            if (index >= 7'd6) begin
-              index -= 7'd6;
-              cu += 4'd1;
-            end
-          end
+          cu = 4'(third(r) >> 1);
+          index = r - 7'(6 * cu);
         end else begin
           cu = {2'b00, r[3:2]};
           index = {5'd0, r[1:0]};
@@ -244,44 +250,63 @@ package tme_fme_pkg;
       end
     endcase
 
-    region.cu = cu;
-    region.pu = 1'b0;
+    part.cu = cu;
     if (is_split(kind)) begin
       first = pu_rect(n, 4'({ctx[cu].split, 1'b0} + 4'd1));
-      rect = pu_rect(n, 4'({ctx[cu].split, 1'b0} + 4'd2));
+      part.rect = pu_rect(n, 4'({ctx[cu].split, 1'b0} + 4'd2));
       first_regions = 7'(grid(first.w) * grid(first.h));
       if (index < first_regions) begin
-        rect = first;
+        part.rect = first;
       end else begin
         index -= first_regions;
-        region.pu = 1'b1;
+        part.pu = 1'b1;
       end
     end else begin
-      rect = pu_rect(n, 4'd0);
+      part.rect = pu_rect(n, 4'd0);
     end
-
-    cols = grid(rect.w);
-    b = '0;
-    for (int step = 0; step < 8; step++) begin
-      if (index >= 7'(cols)) begin
-        index -= 7'(cols);
-        b += 4'd1;
-      end
-    end
-    a = 4'(index);
 
     origin = cu_origin(id, kind, cu);
-    region.valid = (r < group_regions(cfg, kind)) && (b < grid(rect.h));
-    region.gp = is_split(kind) ? {cu[2:0], region.pu} : cu;
-    region.x = 6'(origin[5:0] + rect.x + {a, 3'd0});
-    region.y = 6'(origin[11:6] + rect.y + {b, 3'd0});
+    part.valid = r < group_regions(cfg, kind);
+    part.index = index;
+    part.x = 6'(origin[5:0] + part.rect.x);
+    part.y = 6'(origin[11:6] + part.rect.y);
+    return part;
+  endfunction
+
+  function automatic region_t region_finish(group_id_t id, region_part_t part);
+    region_t       region;
+    logic    [3:0] cols;
+    logic    [6:0] quotient;
+    logic    [3:0] a;
+    logic    [6:0] b;
+
+    // Row and column of the region in the PU's grid, whose width is 1, 2, 3, 4, 6 or 8
+    cols = grid(part.rect.w);
+    case (cols)
+      4'd1: quotient = part.index;
+      4'd2: quotient = part.index >> 1;
+      4'd3: quotient = third(part.index);
+      4'd4: quotient = part.index >> 2;
+      4'd6: quotient = third(part.index) >> 1;
+      default: quotient = part.index >> 3;
+    endcase
+    b = quotient;
+    a = 4'(part.index - 7'(quotient * 7'(cols)));
+
+    region = '0;
+    region.cu = part.cu;
+    region.pu = part.pu;
+    region.valid = part.valid && (b < 7'(grid(part.rect.h)));
+    region.gp = is_split(group_kind(id)) ? {part.cu[2:0], part.pu} : part.cu;
+    region.x = 6'(part.x + {a, 3'd0});
+    region.y = 6'(part.y + {b[2:0], 3'd0});
     for (int d = 0; d < 2; d++) begin
       for (int c = 0; c < 2; c++) begin
-        region.mask[2*d+c] = (7'({a, 3'd0}) + 7'(4 * c) < rect.w) &&
-            (7'({b, 3'd0}) + 7'(4 * d) < rect.h);
+        region.mask[2*d+c] = (7'({a, 3'd0}) + 7'(4 * c) < part.rect.w) &&
+            (7'({b[3:0], 3'd0}) + 7'(4 * d) < part.rect.h);
       end
     end
-    region.quad = rect.w[2] || rect.h[2];
+    region.quad = part.rect.w[2] || part.rect.h[2];
     return region;
   endfunction
 

@@ -8,11 +8,11 @@ module tme_fme_result
     input logic clk_i,
     input logic rst_ni,
     input logic stop_i,
-    input logic start_i,
     input logic refining_i,
 
     // Copied integer results
     input logic                         copy_valid_i,
+    input logic                         copy_done_i,
     input logic       [PuIndexBits-1:0] copy_index_i,
     input pu_result_t                   copy_data_i,
 
@@ -35,9 +35,6 @@ module tme_fme_result
 );
 
   localparam int unsigned PusLane = Cfg.PusPerLane;
-  localparam int unsigned ResultDepth = 2 * PusLane;
-  localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
-  localparam int unsigned FlagBits = $clog2(PusLane);
   localparam int unsigned LastGroup = Groups - 1;
 
   logic write_free;
@@ -105,80 +102,72 @@ module tme_fme_result
     end
   end
 
-  // Result RAM: copied results, then the refined ones over them
-  logic [ResultAddrBits-1:0] result_wr_addr;
-  logic [ResultAddrBits-1:0] result_rd_addr;
+  // Result RAM, one bank per CTU buffer, so the read address reaches the macros without an
+  // adder and the bank bit only picks the enables. The copy lands first and the refined winners
+  // over it, because a group's quarter step ends hundreds of cycles after the copy.
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankAddrBits = $clog2(PusLane);
 
-  // The copy and the refined winners land in separate RAMs, so both can write in one cycle. A
-  // flag per PU and bank picks the refined word on the read.
-  logic [1:0][PusLane-1:0] refined_flag_q;
-  logic read_refined_q;
-  pu_result_t copied_word;
-  pu_result_t refined_word;
+  // Writes are registered per bank, so each copy of the address, enable and data drives the
+  // macros of one bank only
+  logic [Banks-1:0] wr_en_q;
+  logic [Banks-1:0][BankAddrBits-1:0] wr_addr_q;
+  pu_result_t [Banks-1:0] wr_data_q;
+  logic write_any;
+  logic [PuIndexBits-1:0] write_index;
+  pu_result_t write_word;
 
-  assign result_wr_addr = ResultAddrBits'(32'(copy_index_i) + (write_bank_i ? PusLane : 0));
-  assign result_rd_addr = ResultAddrBits'(32'(res_addr_i) + (read_bank_i ? PusLane : 0));
-
-  tme_ram_1r1w #(
-      .Depth(ResultDepth),
-      .Width($bits(pu_result_t))
-  ) u_copied (
-      .clk_i    (clk_i),
-      .wr_en_i  (copy_valid_i),
-      .wr_addr_i(result_wr_addr),
-      .wr_data_i(copy_data_i),
-      .rd_en_i  (read_en_i),
-      .rd_addr_i(result_rd_addr),
-      .rd_data_o(copied_word)
-  );
-
-  // We register the refined write, because the index decode and word select would otherwise
-  // share a cycle with the fan-out to every macro of the RAM. The CTU is offered at least two
-  // cycles after the last write, so the word has landed before tme_out reads it.
-  logic refined_wr_en_q;
-  logic [ResultAddrBits-1:0] refined_wr_addr_q;
-  pu_result_t refined_wr_data_q;
+  assign write_any   = copy_valid_i || refined_wr_en;
+  assign write_index = copy_valid_i ? copy_index_i : refined_index;
+  assign write_word  = copy_valid_i ? copy_data_i : write_best_q[write_gp_q[3:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refined_wr_en_q <= 1'b0;
+      wr_en_q <= '0;
     end else begin
-      refined_wr_en_q <= refined_wr_en;
+      for (int bank = 0; bank < Banks; bank++) begin
+        wr_en_q[bank] <= write_any && write_bank_i == 1'(bank);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (refined_wr_en) begin
-      refined_wr_addr_q <= ResultAddrBits'(32'(refined_index) + (write_bank_i ? PusLane : 0));
-      refined_wr_data_q <= write_best_q[write_gp_q[3:0]];
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (write_any && write_bank_i == 1'(bank)) begin
+        wr_addr_q[bank] <= BankAddrBits'(write_index);
+        wr_data_q[bank] <= write_word;
+      end
     end
   end
 
-  tme_ram_1r1w #(
-      .Depth(ResultDepth),
-      .Width($bits(pu_result_t))
-  ) u_refined (
-      .clk_i    (clk_i),
-      .wr_en_i  (refined_wr_en_q),
-      .wr_addr_i(refined_wr_addr_q),
-      .wr_data_i(refined_wr_data_q),
-      .rd_en_i  (read_en_i),
-      .rd_addr_i(result_rd_addr),
-      .rd_data_o(refined_word)
-  );
+  pu_result_t [Banks-1:0] bank_word;
+  logic read_bank_q;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    tme_ram_1r1w #(
+        .Depth(PusLane),
+        .Width($bits(pu_result_t))
+    ) u_results (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en_q[bank]),
+        .wr_addr_i(wr_addr_q[bank]),
+        .wr_data_i(wr_data_q[bank]),
+        .rd_en_i  (read_en_i && read_bank_i == 1'(bank)),
+        .rd_addr_i(BankAddrBits'(res_addr_i)),
+        .rd_data_o(bank_word[bank])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refined_flag_q <= '0;
-      read_refined_q <= 1'b0;
-    end else begin
-      read_refined_q <= refined_flag_q[read_bank_i][FlagBits'(res_addr_i)];
-      if (start_i) refined_flag_q[write_bank_i] <= '0;
-      if (refined_wr_en) refined_flag_q[write_bank_i][FlagBits'(refined_index)] <= 1'b1;
-    end
+    if (!rst_ni) read_bank_q <= 1'b0;
+    else if (read_en_i) read_bank_q <= read_bank_i;
   end
 
-  assign res_o = read_refined_q ? refined_word : copied_word;
+  assign res_o = bank_word[read_bank_q];
+
+  // The bank address needs fewer bits than a PU index in the small build
+  logic unused;
+  assign unused = ^{res_addr_i, write_index};
 
   assign out_group_o = out_group_q;
   assign write_free_o = write_free;
@@ -187,5 +176,9 @@ module tme_fme_result
   a_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_i |-> !writing_q && !free_wait_q)
   else $error("tme_fme_result: write-out overrun");
+
+  a_copy_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refined_wr_en |-> copy_done_i)
+  else $error("tme_fme_result: refined winner written before the copy ended");
 
 endmodule

@@ -23,20 +23,29 @@ module tme_fme_satd
   typedef logic signed [19:0] coef_t;
   typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
 
-  // Residual clip level, four times the 8-bit level at 10 bits and none at 0
-  logic [11:0] limit;
-  logic        clipping;
+  // Residual clip level, four times the 8-bit level at 10 bits and none at 0. The job's fields
+  // hold for the whole job, so the level is registered ahead of its use.
+  logic [11:0] limit_q;
+  logic        clipping_q;
 
-  assign limit = bit10_i ? {2'b00, clip_i, 2'b00} : {4'd0, clip_i};
-  assign clipping = clip_i != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+      clipping_q <= 1'b0;
+    end else begin
+      limit_q <= bit10_i ? {2'b00, clip_i, 2'b00} : {4'd0, clip_i};
+      clipping_q <= clip_i != '0;
+    end
+  end
 
   // Differences, masked, and the 4x4 transform of every quarter. The first two
   // butterfly stages of the 8x8 transform are exactly these 4x4 transforms. The
-  // SAD takes the residual before its clip.
-  logic          valid_1_q;
-  logic          quad_1_q;
-  block_t        four_q;
-  logic   [15:0] sad_1_q;
+  // SAD takes the residual before its clip, and its rows are added up here and summed in the
+  // next stage.
+  logic                         valid_1_q;
+  logic                         quad_1_q;
+  block_t                       four_q;
+  logic   [BlockSide-1:0][12:0] sad_row_1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,7 +58,7 @@ module tme_fme_satd
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       block_t m;
-      logic [15:0] sad;
+      logic [BlockSide-1:0][12:0] sad;
       sad = '0;
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
@@ -57,9 +66,9 @@ module tme_fme_satd
           covered = mask_i[2*(row/4)+(col/4)];
           m[row][col] = covered ? coef_t'($signed({1'b0, src_i[row][col]})) -
               coef_t'($signed({1'b0, pred_i[row][col]})) : '0;
-          sad += 16'(m[row][col] < 0 ? -m[row][col] : m[row][col]);
-          if (clipping && m[row][col] > coef_t'(limit)) m[row][col] = coef_t'(limit);
-          else if (clipping && m[row][col] < -coef_t'(limit)) m[row][col] = -coef_t'(limit);
+          sad[row] += 13'(m[row][col] < 0 ? -m[row][col] : m[row][col]);
+          if (clipping_q && m[row][col] > coef_t'(limit_q)) m[row][col] = coef_t'(limit_q);
+          else if (clipping_q && m[row][col] < -coef_t'(limit_q)) m[row][col] = -coef_t'(limit_q);
         end
       end
       for (int span = 1; span < 4; span *= 2) begin
@@ -90,9 +99,9 @@ module tme_fme_satd
           end
         end
       end
-      four_q   <= m;
+      four_q <= m;
       quad_1_q <= quad_i;
-      sad_1_q  <= sad;
+      sad_row_1_q <= sad;
     end
   end
 
@@ -114,7 +123,10 @@ module tme_fme_satd
   always_ff @(posedge clk_i) begin
     if (valid_1_q) begin
       block_t m;
+      logic [15:0] sad_total;
       m = four_q;
+      sad_total = '0;
+      for (int row = 0; row < BlockSide; row++) sad_total += 16'(sad_row_1_q[row]);
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < 4; col++) begin
           coef_t a;
@@ -142,7 +154,7 @@ module tme_fme_satd
         end
       end
       quad_2_q <= quad_1_q;
-      sad_2_q  <= sad_1_q;
+      sad_2_q  <= sad_total;
     end
   end
 

@@ -33,6 +33,22 @@ module tme_fme_table
     return TableAddrBits'({id.quarter, id.sub, cu});
   endfunction
 
+  // Copied results are registered first, since they come straight from the RAM of tme_mvp
+  logic copy_valid_q;
+  pu_result_t copy_res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+    end else begin
+      copy_valid_q <= valid_i && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) copy_res_q <= res_i;
+  end
+
   // Walk of the PU order while copying
   logic [2:0] walk_unit_q;
   logic [1:0] walk_level_q;
@@ -58,7 +74,7 @@ module tme_fme_table
       walk_level_q <= '0;
       walk_cu_q    <= '0;
       walk_shape_q <= '0;
-    end else if (valid_i) begin
+    end else if (copy_valid_q) begin
       if (!walk_last_shape) begin
         walk_shape_q <= walk_shape_q + 1'b1;
       end else begin
@@ -90,8 +106,8 @@ module tme_fme_table
   cu_entry_t chosen;
   logic [CostBits:0] least;
 
-  assign copy_mv.x = ImvBits'(res_i.mv.x >>> 2);
-  assign copy_mv.y = ImvBits'(res_i.mv.y >>> 2);
+  assign copy_mv.x = ImvBits'(copy_res_q.mv.x >>> 2);
+  assign copy_mv.y = ImvBits'(copy_res_q.mv.y >>> 2);
   assign walk_id = '{
           quarter: (walk_unit_q == 3'd0) ? 3'd4 : walk_unit_q - 1'b1,
           sub: {walk_level_q, 1'b0}
@@ -101,7 +117,7 @@ module tme_fme_table
 
   logic [CostBits:0] pair_sum;
 
-  assign pair_sum = (CostBits + 1)'(first_cost_q) + (CostBits + 1)'(res_i.cost);
+  assign pair_sum = (CostBits + 1)'(first_cost_q) + (CostBits + 1)'(copy_res_q.cost);
 
   always_comb begin
     chosen = chosen_q;
@@ -120,9 +136,9 @@ module tme_fme_table
       first_mv_q <= '0;
       least_q <= '0;
       chosen_q <= '0;
-    end else if (valid_i) begin
+    end else if (copy_valid_q) begin
       if (walk_shape_q[0]) begin
-        first_cost_q <= res_i.cost;
+        first_cost_q <= copy_res_q.cost;
         first_mv_q   <= copy_mv;
       end
       least_q  <= least;
@@ -139,7 +155,7 @@ module tme_fme_table
     table_wr_en   = 1'b0;
     table_wr_addr = table_addr(walk_id, walk_cu_q);
     table_wr_data = '{split: 3'd0, mv0: copy_mv, mv1: '0};
-    if (valid_i && keep_i) begin
+    if (copy_valid_q && keep_i) begin
       if (walk_shape_q == 4'd0) begin
         table_wr_en = 1'b1;
       end else if (walk_level_q != 2'd2 && walk_shape_q == 4'(Shapes - 1)) begin
@@ -173,6 +189,6 @@ module tme_fme_table
   end
 
   logic unused;
-  assign unused = ^{res_i.sad, res_i.satd, res_i.refined, res_i.satd_valid};
+  assign unused = ^{copy_res_q.sad, copy_res_q.satd, copy_res_q.refined, copy_res_q.satd_valid};
 
 endmodule

@@ -48,6 +48,7 @@ module tme_fme_track
 
   logic                            pos_valid_q;
   cycle_tag_t                      pos_tag_q;
+  qmv_t                            pos_mvp_q;
   logic       [GroupPus-1:0][27:0] pos_satd_q;
   logic       [GroupPus-1:0][27:0] pos_sad_q;
   logic       [GroupPus-1:0]       pos_seen_q;
@@ -61,6 +62,7 @@ module tme_fme_track
       acc_mv_q <= '0;
       pos_valid_q <= 1'b0;
       pos_tag_q <= '0;
+      pos_mvp_q <= '0;
       pos_satd_q <= '0;
       pos_sad_q <= '0;
       pos_seen_q <= '0;
@@ -92,6 +94,7 @@ module tme_fme_track
         acc_mv_q <= mv;
         if (cycle_i.last_of_pos) begin
           pos_tag_q  <= cycle_i;
+          pos_mvp_q  <= mvp_i[cycle_i.unit];
           pos_satd_q <= satd;
           pos_sad_q  <= sad;
           pos_seen_q <= seen;
@@ -115,6 +118,7 @@ module tme_fme_track
   qmv_t       [GroupPus-1:0]              rate_mv_q;
   logic       [GroupPus-1:0][SadBits-1:0] rate_satd_q;
   logic       [GroupPus-1:0][SadBits-1:0] rate_sad_q;
+  logic       [GroupPus-1:0][SadBits-1:0] rate_metric_q;
   logic       [GroupPus-1:0][QmvBits+1:0] rate_mvd_q;
   logic       [GroupPus-1:0][        6:0] rate_bits_q;
 
@@ -126,6 +130,7 @@ module tme_fme_track
       rate_mv_q <= '0;
       rate_satd_q <= '0;
       rate_sad_q <= '0;
+      rate_metric_q <= '0;
       rate_mvd_q <= '0;
       rate_bits_q <= '0;
     end else begin
@@ -136,13 +141,14 @@ module tme_fme_track
         logic signed [QmvBits:0] low_y;
         logic signed [QmvBits:0] high_y;
         qmv_t mvp;
-        mvp = mvp_i[pos_tag_q.unit];
+        mvp = pos_mvp_q;
         low_x = -$signed({7'd0, range_x_i, 2'b00});
         high_x = $signed({7'd0, range_x_i, 2'b00}) - 17'sd4;
         low_y = -$signed({7'd0, range_y_i, 2'b00});
         high_y = $signed({7'd0, range_y_i, 2'b00}) - 17'sd4;
         rate_tag_q <= pos_tag_q;
         for (int gp = 0; gp < GroupPus; gp++) begin
+          logic [27:0] metric;
           logic signed [QmvBits:0] mvd_x;
           logic signed [QmvBits:0] mvd_y;
           logic signed [QmvBits:0] x;
@@ -155,6 +161,8 @@ module tme_fme_track
           rate_mv_q[gp] <= pos_mv_q[gp];
           rate_satd_q[gp] <= SadBits'(bit10_i ? pos_satd_q[gp] >> 2 : pos_satd_q[gp]);
           rate_sad_q[gp] <= SadBits'(bit10_i ? pos_sad_q[gp] >> 2 : pos_sad_q[gp]);
+          metric = metric_sad_i ? pos_sad_q[gp] : pos_satd_q[gp];
+          rate_metric_q[gp] <= SadBits'(bit10_i ? metric >> 2 : metric);
           rate_mvd_q[gp] <= (QmvBits + 2)'(mvd_x < 0 ? -mvd_x : mvd_x) +
               (QmvBits + 2)'(mvd_y < 0 ? -mvd_y : mvd_y);
           rate_bits_q[gp] <= 7'(eg_bits(mvd_x)) + 7'(eg_bits(mvd_y));
@@ -195,8 +203,7 @@ module tme_fme_track
         for (int gp = 0; gp < GroupPus; gp++) begin
           logic [LambdaBits+6:0] term;
           term = (LambdaBits + 7)'(lambda_i) * (LambdaBits + 7)'(rate_bits_q[gp]) + 23'd8;
-          cost_q[gp] <= CostBits'(metric_sad_i ? rate_sad_q[gp] : rate_satd_q[gp]) +
-              CostBits'(term >> 4);
+          cost_q[gp] <= CostBits'(rate_metric_q[gp]) + CostBits'(term >> 4);
         end
       end
     end
