@@ -309,6 +309,7 @@ task stats_error_capture();
   string names[6] = '{"source", "QP map", "L0 strip", "L1 strip", "field read", "field write"};
   tme_job job;
   int unsigned reads;
+  longint abort_cycle;
   for (int stream = 0; stream < 6; stream++) begin
     int unsigned lo;
     logic [1:0] resp = stream % 2 ? AxiRespDecerr : AxiRespSlverr;
@@ -375,6 +376,27 @@ task stats_error_capture();
   check_error_capture(job, "after an abort");
   dram.error_ranges.delete();
   tme_model_error_clear();
+
+  // An error response that arrives while an abort drains counts
+  job = new_job(320, 128);
+  fill_moving(job);
+  dram.error_log.delete();
+  dram_plain(40);
+  dram.arm_timed_error(IdStripL0, 20, AxiRespSlverr, 1500);
+  push_job(job);
+  while (dram.timed_fired.size() == 0) @(bench.tick);
+  abort_write(job.tag);
+  abort_cycle = bench.cycle;
+  job.aborted = 1;
+  wait_abort_done(job.tag, 1);
+  if (dram.error_log.size() == 0) begin
+    tb_fail("no error response arrived before abort-done");
+  end else if (dram.error_log[0].id != IdStripL0 || dram.error_log[0].cycle <= abort_cycle) begin
+    tb_fail($sformatf("the first error response came on ID %0d at cycle %0d, the abort at %0d",
+                      dram.error_log[0].id, dram.error_log[0].cycle, abort_cycle));
+  end
+  finish_job(job);
+  check_error_capture(job, "after an error response in the abort drain");
   dram_plain(16);
 endtask
 
