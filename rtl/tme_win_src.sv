@@ -2,8 +2,10 @@
 // temporal entries of each CTU. Source rows are padded at the right picture
 // edge as they land, and the rows below the picture are filled with the last
 // one afterwards. A buffer is ready once its source, QP and field are in.
-// Rows are interleaved over eight one-port banks per buffer, and the refinement
-// readers are granted in fixed order as long as the bank of their row is free.
+// Rows are interleaved over one-port banks, one bank per reader rounded up to a
+// power of two, and the refinement readers are granted in fixed order as long
+// as the bank of their row is free. The writer only fills a buffer that is not
+// read, so the two buffers stay apart and a bank never sees both.
 module tme_win_src
   import tme_pkg::*;
 #(
@@ -48,8 +50,11 @@ module tme_win_src
 );
 
   localparam int unsigned Buffers = 2;
-  localparam int unsigned Banks = 8;
+  localparam int unsigned BankBits = $clog2(Readers);
+  localparam int unsigned Banks = 2 ** BankBits;
   localparam int unsigned BankRows = CtuSize / Banks;
+  localparam int unsigned BankAddrBits = $clog2(BankRows);
+  localparam int unsigned BankSelBits = (Banks > 1) ? BankBits : 1;
   localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
   localparam int unsigned Narrow = BusBytes;
   localparam int unsigned Wide = BusBytes / 2;
@@ -251,18 +256,27 @@ module tme_win_src
     end
   end
 
+  // Bank of a row and the row within its bank
+  function automatic logic [BankSelBits-1:0] row_bank(logic [5:0] row);
+    return BankSelBits'(row & 6'(Banks - 1));
+  endfunction
+
+  function automatic logic [BankAddrBits-1:0] row_addr(logic [5:0] row);
+    return BankAddrBits'(row >> BankBits);
+  endfunction
+
   // Read grants
   logic [Banks-1:0] read_bank;
-  logic [Banks-1:0][2:0] read_addr;
+  logic [Banks-1:0][BankAddrBits-1:0] read_addr;
 
   always_comb begin
     read_bank = '0;
     read_addr = '0;
     for (int reader = 0; reader < Readers; reader++) begin
-      rd_gnt_o[reader] = rd_en_i[reader] && !read_bank[rd_row_i[reader][2:0]];
+      rd_gnt_o[reader] = rd_en_i[reader] && !read_bank[row_bank(rd_row_i[reader])];
       if (rd_gnt_o[reader]) begin
-        read_bank[rd_row_i[reader][2:0]] = 1'b1;
-        read_addr[rd_row_i[reader][2:0]] = rd_row_i[reader][5:3];
+        read_bank[row_bank(rd_row_i[reader])] = 1'b1;
+        read_addr[row_bank(rd_row_i[reader])] = row_addr(rd_row_i[reader]);
       end
     end
   end
@@ -281,7 +295,7 @@ module tme_win_src
       logic bank_write;
       logic bank_read;
 
-      assign bank_write = write && write_row[2:0] == 3'(bank);
+      assign bank_write = write && row_bank(write_row) == BankSelBits'(bank);
       assign bank_read  = read_bank[bank] && rd_buffer_i == 1'(buffer);
 
       tme_ram_sp #(
@@ -291,7 +305,7 @@ module tme_win_src
           .clk_i  (clk_i),
           .en_i   (bank_write || bank_read),
           .we_i   (bank_write),
-          .addr_i (bank_write ? write_row[5:3] : read_addr[bank]),
+          .addr_i (bank_write ? row_addr(write_row) : read_addr[bank]),
           .wdata_i(fill_q[buffer] ? fill_data_q[buffer] : padded),
           .rdata_o(bank_data[buffer][bank])
       );
@@ -308,12 +322,12 @@ module tme_win_src
   end
 
   logic rd_buffer_q;
-  logic [Readers-1:0][2:0] rd_bank_q;
+  logic [Readers-1:0][BankSelBits-1:0] rd_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_en_i != '0) rd_buffer_q <= rd_buffer_i;
     for (int reader = 0; reader < Readers; reader++) begin
-      if (rd_gnt_o[reader]) rd_bank_q[reader] <= rd_row_i[reader][2:0];
+      if (rd_gnt_o[reader]) rd_bank_q[reader] <= row_bank(rd_row_i[reader]);
     end
   end
 
