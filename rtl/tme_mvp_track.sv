@@ -36,6 +36,7 @@ module tme_mvp_track
   localparam int unsigned BitsBits = 7;
   localparam int unsigned RateBits = LambdaBits + BitsBits - 4;
   localparam int unsigned TieBits = MvdSumBits + 2 * ImvBits;
+  localparam int unsigned Stages = 4;
 
   typedef logic signed [MvdBits-1:0] mvd_t;
 
@@ -56,12 +57,11 @@ module tme_mvp_track
   endfunction
 
   // MVD against the unit's predictor
-  logic                                mvd_valid_q;
-  cand_tag_t                           mvd_tag_q;
-  logic      [Pus-1:0][RawSadBits-1:0] mvd_sad_q;
-  mvd_t                                mvd_x_q;
-  mvd_t                                mvd_y_q;
-  imv_t                                cand_mvp;
+  logic      mvd_valid_q;
+  cand_tag_t mvd_tag_q;
+  mvd_t      mvd_x_q;
+  mvd_t      mvd_y_q;
+  imv_t      cand_mvp;
 
   assign cand_mvp = mvp_i[cand_tag_i.unit];
 
@@ -74,18 +74,16 @@ module tme_mvp_track
   always_ff @(posedge clk_i) begin
     if (cand_valid_i) begin
       mvd_tag_q <= cand_tag_i;
-      mvd_sad_q <= cand_sad_i;
       mvd_x_q   <= (mvd_t'(cand_tag_i.mv.x) <<< 2) - mvd_t'(cand_mvp.x);
       mvd_y_q   <= (mvd_t'(cand_tag_i.mv.y) <<< 2) - mvd_t'(cand_mvp.y);
     end
   end
 
   // Exp-Golomb lengths and MVD size
-  logic                                       bits_valid_q;
-  cand_tag_t                                  bits_tag_q;
-  logic      [       Pus-1:0][RawSadBits-1:0] bits_sad_q;
-  logic      [  BitsBits-1:0]                 bits_q;
-  logic      [MvdSumBits-1:0]                 bits_mvd_sum_q;
+  logic                       bits_valid_q;
+  cand_tag_t                  bits_tag_q;
+  logic      [  BitsBits-1:0] bits_q;
+  logic      [MvdSumBits-1:0] bits_mvd_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bits_valid_q <= 1'b0;
@@ -96,7 +94,6 @@ module tme_mvp_track
   always_ff @(posedge clk_i) begin
     if (mvd_valid_q) begin
       bits_tag_q <= mvd_tag_q;
-      bits_sad_q <= mvd_sad_q;
       bits_q <= BitsBits'(eg_bits(
           (QmvBits + 1)'(mvd_x_q)
       )) + BitsBits'(eg_bits(
@@ -107,12 +104,11 @@ module tme_mvp_track
   end
 
   // Rate term, shared by every PU of the candidate
-  logic                                                rate_valid_q;
-  cand_tag_t                                           rate_tag_q;
-  logic      [                Pus-1:0][RawSadBits-1:0] rate_sad_q;
-  logic      [           RateBits-1:0]                 rate_q;
-  logic      [         MvdSumBits-1:0]                 rate_mvd_sum_q;
-  logic      [LambdaBits+BitsBits-1:0]                 product;
+  logic                                rate_valid_q;
+  cand_tag_t                           rate_tag_q;
+  logic      [           RateBits-1:0] rate_q;
+  logic      [         MvdSumBits-1:0] rate_mvd_sum_q;
+  logic      [LambdaBits+BitsBits-1:0] product;
 
   assign product = lambda_i * bits_q;
 
@@ -125,18 +121,50 @@ module tme_mvp_track
   always_ff @(posedge clk_i) begin
     if (bits_valid_q) begin
       rate_tag_q <= bits_tag_q;
-      rate_sad_q <= bits_sad_q;
       rate_q <= RateBits'((product + (LambdaBits + BitsBits)'(8)) >> 4);
       rate_mvd_sum_q <= bits_mvd_sum_q;
     end
   end
 
+  // SADs of the candidates in flight, needed only by the cost stage and the trackers
+  logic [Pus-1:0][RawSadBits-1:0] rate_sad;
+  logic [Pus-1:0][RawSadBits-1:0] cost_sad;
+
+  if (Cfg.SadPasses >= Stages) begin : g_held_sad
+    // Candidates come at least SadPasses cycles apart, so the SADs of a candidate are still
+    // held when it reaches the trackers and need no copy per stage.
+    logic [Pus-1:0][RawSadBits-1:0] sad_q;
+
+    always_ff @(posedge clk_i) begin
+      if (cand_valid_i) sad_q <= cand_sad_i;
+    end
+
+    assign rate_sad = sad_q;
+    assign cost_sad = sad_q;
+
+    a_sad_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     cand_valid_i |-> !(mvd_valid_q || bits_valid_q || rate_valid_q))
+    else $error("tme_mvp_track: candidate closer than %0d cycles to the last", Stages);
+  end else begin : g_staged_sad
+    logic [Stages-1:0][Pus-1:0][RawSadBits-1:0] sad_q;
+
+    always_ff @(posedge clk_i) begin
+      if (cand_valid_i) sad_q[0] <= cand_sad_i;
+      if (mvd_valid_q) sad_q[1] <= sad_q[0];
+      if (bits_valid_q) sad_q[2] <= sad_q[1];
+      if (rate_valid_q) sad_q[3] <= sad_q[2];
+    end
+
+    assign rate_sad = sad_q[2];
+    assign cost_sad = sad_q[3];
+  end
+
   // Cost per PU
-  logic                                       cost_valid_q;
-  cand_tag_t                                  cost_tag_q;
-  logic      [       Pus-1:0][  CostBits-1:0] cost_q;
-  logic      [       Pus-1:0][RawSadBits-1:0] cost_sad_q;
-  logic      [MvdSumBits-1:0]                 cost_mvd_sum_q;
+  logic                                     cost_valid_q;
+  cand_tag_t                                cost_tag_q;
+  logic      [       Pus-1:0][CostBits-1:0] cost_q;
+  logic      [MvdSumBits-1:0]               cost_mvd_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cost_valid_q <= 1'b0;
@@ -147,11 +175,10 @@ module tme_mvp_track
   always_ff @(posedge clk_i) begin
     if (rate_valid_q) begin
       cost_tag_q <= rate_tag_q;
-      cost_sad_q <= rate_sad_q;
       cost_mvd_sum_q <= rate_mvd_sum_q;
       for (int k = 0; k < Pus; k++) begin
-        cost_q[k] <= ((rate_tag_q.unit == UnitD) ? CostBits'(rate_sad_q[k]) << 5 :
-            CostBits'(rate_sad_q[k]) << 3) + CostBits'(rate_q);
+        cost_q[k] <= ((rate_tag_q.unit == UnitD) ? CostBits'(rate_sad[k]) << 5 :
+            CostBits'(rate_sad[k]) << 3) + CostBits'(rate_q);
       end
     end
   end
@@ -176,7 +203,7 @@ module tme_mvp_track
             cost: cost_q[k],
             mvd_sum: cost_mvd_sum_q,
             mv: cost_tag_q.mv,
-            sad: cost_sad_q[k]
+            sad: cost_sad[k]
         };
 
     if (k < PusD) begin : g_d
