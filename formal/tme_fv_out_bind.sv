@@ -39,3 +39,15 @@ bind tme_out tme_fv_record_check #(
     .tdata_i    (rec_req_o.tdata),
     .job_end_i  (job_end_o)
 );
+
+bind tme_out tme_fv_progress_check #(
+    .Bound(16 + Cfg.RecordBeats + 8)
+) u_progress_check (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .take_i      (tok_take),
+    .stop_i      (stop || job_start_i),
+    .mark_ready_i(mark_have_q || mark_out_valid),
+    .flowing_i   (rec_rsp_i.tready && aw_ready_i && w_ready_i && outstanding != 6'd32),
+    .release_i   (|res_release_o)
+);
