@@ -23,8 +23,8 @@ module tme_fv_push_dut
       .apb_rsp_o(apb_rsp_o)
   );
 
-  assign count_o = u_regs.u_queue.count_o;
-  assign push_o = u_regs.u_queue.push_i;
+  assign count_o = u_regs.queue_count;
+  assign push_o = u_regs.queue_push;
   assign overflow_o = u_regs.int_status[4];
 
 endmodule
