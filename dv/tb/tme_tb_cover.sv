@@ -358,7 +358,7 @@ module tme_tb_cover
         entry_fields_t entry = decode_entry(beats[3+lane*TbCfg.PusPerLane+p]);
         if (!entry.valid) continue;
         if (job.height == 1080 && header.cy == (job.height + 63) / 64 - 1 &&
-            64 * header.cy + pus[p].y + (entry.mv_y >>> 2) >= job.height) begin
+            int'(64 * header.cy + pus[p].y) + (entry.mv_y >>> 2) >= int'(job.height)) begin
           corner_cg.sample(CornerBottomRowOutside);
         end
         if (entry.refined) begin
