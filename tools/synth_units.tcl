@@ -56,7 +56,8 @@ proc unit_table {cells_file units out_file} {
   # Instances of each module, from the top (the last module of the report) down
   set order [list [lindex $modules end]]
   set places([lindex $modules end]) 1
-  set unit([lindex $modules end]) glue
+  set top_base [regsub {(__|\$).*} [lindex $modules end] {}]
+  set unit([lindex $modules end]) [expr {$top_base in $units ? $top_base : "glue"}]
   for {set i 0} {$i < [llength $order]} {incr i} {
     set module [lindex $order $i]
     foreach {child count} $children($module) {
