@@ -411,9 +411,12 @@ module tb_bi;
 
   // Abort, or start the next job, at a random point of the streams, then check that nothing is
   // left and that a beat still offered after an abort is not taken before the next job starts
+  // The interrupt points live outside the task, because a forked process that waits on a local
+  // of its task loses the variable in some simulators
+  int target;
+  int read_target;
+
   task automatic run_aborted_job(input bit restart, input bit mid_read);
-    int target;
-    int read_target;
     ctus = 3;
     new_job(1'b1);
     target = $urandom_range(1, 3 * Beats - 1);
