@@ -1,9 +1,9 @@
 // H ring of one lane: truncated strips stored by rows, and the row read path
-// of the array. Each slot holds one 64-column strip in four banks by row
-// modulo 4, so a read of two rows, two or one apart, spanning two strips takes
-// four banks in one cycle. A read returns the 32 samples of each row that the
-// array takes, at full or half density, with columns outside the picture
-// replaced by the edge sample.
+// of the array. Each slot holds one 64-column strip in three banks by row
+// modulo 3, so a read of two rows, two or one apart, spanning two strips takes
+// four banks in one cycle, and each bank holds 64 rows, the depth of a macro.
+// A read returns the 32 samples of each row that the array takes, at full or
+// half density, with columns outside the picture replaced by the edge sample.
 module tme_hv_hring
   import tme_pkg::*;
 #(
@@ -44,14 +44,36 @@ module tme_hv_hring
 );
 
   localparam int unsigned Slots = Cfg.HSlots;
-  localparam int unsigned Banks = 4;
+  localparam int unsigned Banks = 3;
   localparam int unsigned BankDepth = h_rows(Cfg) / Banks;
   localparam int unsigned AddrBits = $clog2(BankDepth);
+  localparam int unsigned ThirdScale = 171;
+  localparam int unsigned ThirdShift = 9;
   localparam int unsigned PairCols = 2 * StripCols;
 
   typedef logic [StripCols-1:0][TruncBits-1:0] strip_row_t;
   typedef logic [PairCols-1:0][TruncBits-1:0] pair_row_t;
   typedef logic [Dim-1:0][TruncBits-1:0] line_t;
+
+  // Bank of a row: its remainder modulo 3, from the sum of its base-4 digits since 4 = 1 modulo 3
+  function automatic logic [1:0] row_bank(logic [7:0] row);
+    logic [3:0] digits;
+    logic [2:0] rest;
+    digits = 4'(row[1:0]) + 4'(row[3:2]) + 4'(row[5:4]) + 4'(row[7:6]);
+    rest   = 3'(digits[1:0]) + 3'(digits[3:2]);
+    case (rest)
+      3'd0, 3'd3, 3'd6: return 2'd0;
+      3'd1, 3'd4:       return 2'd1;
+      default:          return 2'd2;
+    endcase
+  endfunction
+
+  // Row within its bank: the row times 171 / 512 rounds down to the row / 3 below 512 rows
+  function automatic logic [AddrBits-1:0] row_addr(logic [7:0] row);
+    logic [16:0] scaled;
+    scaled = 17'(row) * 17'(ThirdScale);
+    return AddrBits'(scaled >> ThirdShift);
+  endfunction
 
   // Slot table
   logic [Slots-1:0] slot_valid_q;
@@ -86,15 +108,19 @@ module tme_hv_hring
   end
 
   // Banks
+  logic [1:0] bank_a;
+  logic [1:0] bank_b;
   logic [Banks-1:0] want;
   logic [Banks-1:0][AddrBits-1:0] read_addr;
   strip_row_t [Slots-1:0][Banks-1:0] bank_data;
 
+  assign bank_a = row_bank(rd_row_a_i);
+  assign bank_b = row_bank(rd_row_b_i);
+
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      want[bank] = rd_row_a_i[1:0] == 2'(bank) || (rd_two_i && rd_row_b_i[1:0] == 2'(bank));
-      read_addr[bank] = (rd_row_a_i[1:0] == 2'(bank)) ? AddrBits'(rd_row_a_i[7:2]) :
-          AddrBits'(rd_row_b_i[7:2]);
+      want[bank] = bank_a == 2'(bank) || (rd_two_i && bank_b == 2'(bank));
+      read_addr[bank] = (bank_a == 2'(bank)) ? row_addr(rd_row_a_i) : row_addr(rd_row_b_i);
     end
   end
 
@@ -112,14 +138,14 @@ module tme_hv_hring
       end else begin
         for (int bank = 0; bank < Banks; bank++) begin
           bank_write_q[bank] <= wr_valid_i && wr_slot_i == SlotBits'(slot) &&
-              wr_row_i[1:0] == 2'(bank);
+              row_bank(wr_row_i) == 2'(bank);
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (wr_valid_i && wr_slot_i == SlotBits'(slot)) begin
-        slot_addr_q <= AddrBits'(wr_row_i[7:2]);
+        slot_addr_q <= row_addr(wr_row_i);
         slot_data_q <= wr_data_i;
       end
     end
@@ -167,8 +193,8 @@ module tme_hv_hring
   always_ff @(posedge clk_i) begin
     sel_a_q <= hit_a;
     sel_b_q <= hit_b;
-    bank_a_q <= rd_row_a_i[1:0];
-    bank_b_q <= rd_row_b_i[1:0];
+    bank_a_q <= bank_a;
+    bank_b_q <= bank_b;
     rotate_q[0] <= rd_rotate_i;
     decimate_q[0] <= rd_decimate_i;
     left_q[0] <= rd_left_i;
@@ -244,5 +270,14 @@ module tme_hv_hring
       Cfg
   )))
   else $error("tme_hv_hring: row past the strip");
+
+  a_rows_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_valid_i && rd_two_i |-> bank_a != bank_b || rd_row_a_i == rd_row_b_i)
+  else $error("tme_hv_hring: rows %0d and %0d share a bank", rd_row_a_i, rd_row_b_i);
+
+  if (h_rows(Cfg) % Banks != 0 || h_rows(Cfg) > 2 ** ThirdShift) begin : g_bad_rows
+    $error("tme_hv_hring: strip rows do not split into the banks");
+  end
 
 endmodule
