@@ -54,9 +54,12 @@ elab-%:
 test:
 	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
+# The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it
 coverage:
-	rm -rf $(OUT)/coverage
-	dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage $(addprefix -n ,$(TESTS)) \
+	rm -rf $(OUT)/coverage && mkdir -p $(OUT)
+	dv/coverage.sh tests > $(OUT)/coverage.list
+	TEST_LIST=$(OUT)/coverage.list dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage \
+	  $(addprefix -n ,$(TESTS)) \
 	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
 
