@@ -1,8 +1,9 @@
 // V ring of one lane: transposed strips stored by columns, and the column read
-// path of the array. A word holds two neighbouring columns of one 32-row
-// block. Banks split the words by column pair parity and by block modulo 3, so
-// two columns one or two apart over three consecutive blocks come out of one
-// cycle's reads. Slots are taken in transposition order, one per strip.
+// path of the array. A word holds one column of one 32-row block. Banks split
+// the words by column modulo 3 and by block modulo 3, so two columns one or two
+// apart over three consecutive blocks come out of one cycle's reads, and a
+// column pair from the transposition writes two banks at once. Slots are taken
+// in transposition order, one per strip.
 module tme_hv_vring
   import tme_pkg::*;
 #(
@@ -44,14 +45,17 @@ module tme_hv_vring
 );
 
   localparam int unsigned Slots = Cfg.VSlots;
-  localparam int unsigned PairBanks = 2;
+  localparam int unsigned ColBanks = 3;
   localparam int unsigned BlockBanks = 3;
   localparam int unsigned Blocks = h_rows(Cfg) / Dim;
-  localparam int unsigned BankDepth = (StripCols / 2 / PairBanks) * (Blocks / BlockBanks);
-  localparam int unsigned AddrBits = $clog2(BankDepth);
+  localparam int unsigned ThirdBits = $clog2((StripCols + ColBanks - 1) / ColBanks);
+  localparam int unsigned AddrBits = ThirdBits + 1;
+  localparam int unsigned BankDepth = 2 ** AddrBits;
+  localparam int unsigned ThirdScale = 171;
+  localparam int unsigned ThirdShift = 9;
   localparam int unsigned SpanRows = BlockBanks * Dim;
 
-  typedef logic [1:0][Dim-1:0][TruncBits-1:0] word_t;
+  typedef logic [Dim-1:0][TruncBits-1:0] word_t;
   typedef logic [SpanRows-1:0][TruncBits-1:0] span_t;
   typedef logic [Dim-1:0][TruncBits-1:0] line_t;
 
@@ -62,6 +66,26 @@ module tme_hv_vring
       3'd1, 3'd4, 3'd7: return 2'd1;
       default: return 2'd2;
     endcase
+  endfunction
+
+  // Bank of a strip column: its remainder modulo 3, from the sum of its base-4 digits
+  function automatic logic [1:0] col_bank(logic [5:0] col);
+    logic [3:0] digits;
+    logic [2:0] rest;
+    digits = 4'(col[1:0]) + 4'(col[3:2]) + 4'(col[5:4]);
+    rest   = 3'(digits[1:0]) + 3'(digits[3:2]);
+    case (rest)
+      3'd0, 3'd3, 3'd6: return 2'd0;
+      3'd1, 3'd4:       return 2'd1;
+      default:          return 2'd2;
+    endcase
+  endfunction
+
+  // Column within its bank: the column times 171 / 512 rounds down to the column / 3
+  function automatic logic [ThirdBits-1:0] col_third(logic [5:0] col);
+    logic [14:0] scaled;
+    scaled = 15'(col) * 15'(ThirdScale);
+    return ThirdBits'(scaled >> ThirdShift);
   endfunction
 
   // Slot table and allocation
@@ -92,13 +116,17 @@ module tme_hv_vring
   // Lookup and bank addresses
   logic [Slots-1:0] hit_a;
   logic [Slots-1:0] hit_b;
-  logic parity_a;
-  logic parity_b;
+  logic [1:0] col_bank_a;
+  logic [1:0] col_bank_b;
+  logic [ThirdBits-1:0] third_a;
+  logic [ThirdBits-1:0] third_b;
   logic [1:0] first_bank;
   logic [BlockBanks-1:0] upper;
 
-  assign parity_a   = rd_col_a_i[1];
-  assign parity_b   = rd_col_b_i[1];
+  assign col_bank_a = col_bank(rd_col_a_i[5:0]);
+  assign col_bank_b = col_bank(rd_col_b_i[5:0]);
+  assign third_a    = col_third(rd_col_a_i[5:0]);
+  assign third_b    = col_third(rd_col_b_i[5:0]);
   assign first_bank = block_bank(rd_block_i);
 
   always_comb begin
@@ -116,24 +144,26 @@ module tme_hv_vring
     end
   end
 
-  word_t [Slots-1:0][PairBanks-1:0][BlockBanks-1:0] bank_data;
+  word_t [Slots-1:0][ColBanks-1:0][BlockBanks-1:0] bank_data;
 
-  // Each slot registers its own copy of the column pair, address and bank enables, so the
-  // column that leaves the array does not fan out to every macro of the ring in its own cycle.
-  // The RAM write comes a cycle after wr_valid_i, and the transposition drains before any read.
+  // Each slot registers its own copy of the two columns, their addresses and the bank enables,
+  // so the column pair that leaves the array does not fan out to every macro of the ring in its
+  // own cycle. The RAM write comes a cycle after wr_valid_i, and the transposition drains before
+  // any read.
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    logic [PairBanks-1:0][BlockBanks-1:0] bank_write_q;
-    logic [AddrBits-1:0] slot_addr_q;
-    word_t slot_data_q;
+    logic [ColBanks-1:0][BlockBanks-1:0] bank_write_q;
+    logic [ColBanks-1:0][AddrBits-1:0] slot_addr_q;
+    word_t [ColBanks-1:0] slot_data_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_write_q <= '0;
       end else begin
-        for (int pair = 0; pair < PairBanks; pair++) begin
+        for (int col = 0; col < ColBanks; col++) begin
           for (int bank = 0; bank < BlockBanks; bank++) begin
-            bank_write_q[pair][bank] <= wr_valid_i && wr_slot_i == SlotBits'(slot) &&
-                wr_pair_i[0] == 1'(pair) && block_bank(wr_block_i) == 2'(bank);
+            bank_write_q[col][bank] <= wr_valid_i && wr_slot_i == SlotBits'(slot) &&
+                block_bank(wr_block_i) == 2'(bank) &&
+                (col_bank({wr_pair_i, 1'b0}) == 2'(col) || col_bank({wr_pair_i, 1'b1}) == 2'(col));
           end
         end
       end
@@ -141,37 +171,43 @@ module tme_hv_vring
 
     always_ff @(posedge clk_i) begin
       if (wr_valid_i && wr_slot_i == SlotBits'(slot)) begin
-        slot_addr_q <= {wr_block_i >= 3'd3, wr_pair_i[4:1]};
-        slot_data_q <= wr_data_i;
+        for (int half = 0; half < 2; half++) begin
+          for (int col = 0; col < ColBanks; col++) begin
+            if (col_bank({wr_pair_i, 1'(half)}) == 2'(col)) begin
+              slot_addr_q[col] <= {wr_block_i >= 3'd3, col_third({wr_pair_i, 1'(half)})};
+              slot_data_q[col] <= wr_data_i[half];
+            end
+          end
+        end
       end
     end
 
-    for (genvar pair = 0; pair < PairBanks; pair++) begin : g_pair
+    for (genvar col = 0; col < ColBanks; col++) begin : g_col
       logic use_a;
       logic use_b;
 
-      assign use_a = hit_a[slot] && parity_a == 1'(pair);
-      assign use_b = rd_two_i && hit_b[slot] && parity_b == 1'(pair);
+      assign use_a = hit_a[slot] && col_bank_a == 2'(col);
+      assign use_b = rd_two_i && hit_b[slot] && col_bank_b == 2'(col);
 
       for (genvar bank = 0; bank < BlockBanks; bank++) begin : g_bank
         logic write;
         logic read;
         logic [AddrBits-1:0] read_addr;
 
-        assign write = bank_write_q[pair][bank];
+        assign write = bank_write_q[col][bank];
         assign read = rd_valid_i && (use_a || use_b);
-        assign read_addr = {upper[bank], use_a ? rd_col_a_i[5:2] : rd_col_b_i[5:2]};
+        assign read_addr = {upper[bank], use_a ? third_a : third_b};
 
         tme_ram_sp #(
             .Depth(BankDepth),
-            .Width(2 * Dim * TruncBits)
+            .Width(Dim * TruncBits)
         ) u_ram (
             .clk_i  (clk_i),
             .en_i   (write || read),
             .we_i   (write),
-            .addr_i (write ? slot_addr_q : read_addr),
-            .wdata_i(slot_data_q),
-            .rdata_o(bank_data[slot][pair][bank])
+            .addr_i (write ? slot_addr_q[col] : read_addr),
+            .wdata_i(slot_data_q[col]),
+            .rdata_o(bank_data[slot][col][bank])
         );
 
         a_no_meeting :
@@ -181,7 +217,7 @@ module tme_hv_vring
 
       a_one_word :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       rd_valid_i && use_a && use_b |-> rd_col_a_i[5:2] == rd_col_b_i[5:2])
+                       rd_valid_i && use_a && use_b |-> rd_col_a_i[5:0] == rd_col_b_i[5:0])
       else $error("tme_hv_vring: two words asked of one bank");
     end
   end
@@ -189,10 +225,8 @@ module tme_hv_vring
   // Gather three blocks of each column
   logic [Slots-1:0] sel_a_q;
   logic [Slots-1:0] sel_b_q;
-  logic parity_a_q;
-  logic parity_b_q;
-  logic half_a_q;
-  logic half_b_q;
+  logic [1:0] col_bank_a_q;
+  logic [1:0] col_bank_b_q;
   logic [1:0] first_bank_q;
   logic [4:0] rotate_q[2];
   logic decimate_q[2];
@@ -204,10 +238,8 @@ module tme_hv_vring
   always_ff @(posedge clk_i) begin
     sel_a_q <= hit_a;
     sel_b_q <= hit_b;
-    parity_a_q <= parity_a;
-    parity_b_q <= parity_b;
-    half_a_q <= rd_col_a_i[0];
-    half_b_q <= rd_col_b_i[0];
+    col_bank_a_q <= col_bank_a;
+    col_bank_b_q <= col_bank_b;
     first_bank_q <= first_bank;
     rotate_q[0] <= rd_rotate_i;
     decimate_q[0] <= rd_decimate_i;
@@ -223,10 +255,10 @@ module tme_hv_vring
         for (int bank = 0; bank < BlockBanks; bank++) begin
           if (block_bank(3'(int'(first_bank_q) + offset)) == 2'(bank)) begin
             if (sel_a_q[slot]) begin
-              span_a[offset*Dim+:Dim] |= bank_data[slot][parity_a_q][bank][half_a_q];
+              span_a[offset*Dim+:Dim] |= bank_data[slot][col_bank_a_q][bank];
             end
             if (sel_b_q[slot]) begin
-              span_b[offset*Dim+:Dim] |= bank_data[slot][parity_b_q][bank][half_b_q];
+              span_b[offset*Dim+:Dim] |= bank_data[slot][col_bank_b_q][bank];
             end
           end
         end
