@@ -135,8 +135,9 @@ Refinement reads the full-precision rings and the source buffers through ports
 that grant a request when its RAM bank is free that cycle. Every strip slot of
 a ring has Cfg.FmeRate / 64 one-port banks (four in the large build, one in the
 small one), and ring row r is placed in bank r modulo that count. Each source
-buffer has
-eight one-port banks, and source row r is placed in bank r mod 8. The writer
+buffer has one one-port bank per refinement reader, rounded up to a power of two
+(eight in the large build, one in the small one), and source row r is placed in
+bank r modulo that count. The writer
 of a strip or of a source buffer never meets a reader, because refinement only
 reads slots that have landed and buffers whose source is in.
 
