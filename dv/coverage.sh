@@ -15,11 +15,15 @@ dropped=(
   formal_fork_small
 )
 
+# The top-level runs of the formal checkers are left out as well. Each binds its checker into the
+# top level, which makes a model of its own to build, and the checkers hold no RTL lines.
+
 # The list of the coverage run starts with one test of each model, the top level first, so
 # that the models build side by side, and then takes the long tests ahead of the short ones
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
+    awk '!($1 ~ /^formal_/ && $3 == "tb")' |
     awk '{
       rank = $3 == "tb" ? ($2 == "large" ? 0 : 1) : 2
       if (!seen[$2 " " $3 " " $4]++) print 0, rank, NR, $0
