@@ -36,6 +36,8 @@ set units {tme_regs tme_rd tme_win tme_hv tme_sad tme_seq tme_mvp tme_fme tme_bi
 if {[string match tme_top* $top]} {
   set kept {}
   foreach unit $units {
+    # The small build's top has no bi-prediction unit, and an unknown name is an error
+    if {$unit eq "tme_bi" && [string match *_small $top]} continue
     if {"rtl/$unit.sv" in $sources} {
       lappend kept $unit
     }

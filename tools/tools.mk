@@ -3,7 +3,7 @@ TEAM_TOOLS := poppy gatesyn laypnr eqcheck
 
 # Macro models are trusted declarations for elaboration and stay black boxes
 MACRO_MODELS := $(shell grep -v '^//' rtl/macros_sim.f)
-MACRO_NAMES := $(basename $(notdir $(filter %/fakeram7_% %/fakeregfile_%,$(MACRO_MODELS))))
+MACRO_NAMES := $(basename $(filter fake%,$(notdir $(MACRO_MODELS))))
 
 ELAB = gatesyn lint --rules chip --no-latches \
   $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES))
