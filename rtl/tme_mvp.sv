@@ -48,7 +48,7 @@ module tme_mvp
   localparam int unsigned CountBits = 12;
   localparam int unsigned LineEntryBits = 2 * ImvBits;
   localparam int unsigned ResultBits = $bits(imv_t) + RawSadBits + CostBits;
-  localparam int unsigned ResultDepth = 2 * PusLane;
+  localparam int unsigned ResultDepth = PusLane;
   localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
   localparam int unsigned ScaledBits = 2 * QmvBits;
   localparam int unsigned FactorHalfBits = QmvBits / 2;
@@ -420,7 +420,7 @@ module tme_mvp
         copying_q <= 1'b1;
         copy_unit_q <= UnitD;
         copy_index_q <= '0;
-        copy_addr_q <= write_half_q ? ResultAddrBits'(PusLane) : '0;
+        copy_addr_q <= '0;
       end else if (copying_q) begin
         copy_addr_q <= copy_addr_q + 1'b1;
         if (copy_last) begin
@@ -444,31 +444,43 @@ module tme_mvp
     if (copying_q) write_data_q <= '{mv: copy_mv, sad: copy_sad, cost: copy_cost};
   end
 
-  // Result read port of the output stage
+  // Result read port of the output stage. Each half of the double buffer is a RAM of its own,
+  // so the read address reaches the macros of one half straight from the port, with no adder.
   logic                              result_rd_en;
   logic         [ResultAddrBits-1:0] result_rd_addr;
+  result_word_t [               1:0] result_half_data;
   result_word_t                      result_rd_data;
   logic                              result_d_q;
+  logic                              result_half_q;
 
   assign result_rd_en   = full_halves_q != '0;
-  assign result_rd_addr = ResultAddrBits'(32'(res_addr_i) + (read_half_q ? PusLane : 0));
+  assign result_rd_addr = ResultAddrBits'(res_addr_i);
 
-  tme_ram_1r1w #(
-      .Depth(ResultDepth),
-      .Width(ResultBits)
-  ) u_results (
-      .clk_i    (clk_i),
-      .wr_en_i  (write_en_q),
-      .wr_addr_i(write_addr_q),
-      .wr_data_i(write_data_q),
-      .rd_en_i  (result_rd_en),
-      .rd_addr_i(result_rd_addr),
-      .rd_data_o(result_rd_data)
-  );
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    tme_ram_1r1w #(
+        .Depth(ResultDepth),
+        .Width(ResultBits)
+    ) u_results (
+        .clk_i    (clk_i),
+        .wr_en_i  (write_en_q && write_half_q == 1'(half)),
+        .wr_addr_i(write_addr_q),
+        .wr_data_i(write_data_q),
+        .rd_en_i  (result_rd_en && read_half_q == 1'(half)),
+        .rd_addr_i(result_rd_addr),
+        .rd_data_o(result_half_data[half])
+    );
+  end
+
+  assign result_rd_data = result_half_data[result_half_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) result_d_q <= 1'b0;
-    else result_d_q <= res_addr_i < PuIndexBits'(PusD);
+    if (!rst_ni) begin
+      result_d_q <= 1'b0;
+      result_half_q <= 1'b0;
+    end else begin
+      result_d_q <= res_addr_i < PuIndexBits'(PusD);
+      result_half_q <= read_half_q;
+    end
   end
 
   always_comb begin
