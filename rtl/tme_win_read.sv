@@ -118,38 +118,36 @@ module tme_win_read
     end
   end
 
-  // Column select a cycle later
-  logic signed [Requesters-1:0][13:0] x_q;
-  logic [Requesters-1:0][5:0] strip_q;
-  logic [Requesters-1:0][Slots-1:0] first_q;
-  logic [Requesters-1:0][Slots-1:0] second_q;
+  // Column and slot of every sample, worked out at the grant so that a cycle later the RAM data
+  // only passes the sample multiplexers
+  logic [Requesters-1:0][Samples-1:0][5:0] column_q;
+  logic [Requesters-1:0][Samples-1:0][Slots-1:0] from_q;
   logic [Requesters-1:0][Banks-1:0] bank_q;
 
   always_ff @(posedge clk_i) begin
     for (int req = 0; req < Requesters; req++) begin
       if (gnt_o[req]) begin
-        x_q[req] <= x_i[req];
-        strip_q[req] <= first_strip[req];
-        first_q[req] <= first_slot[req];
-        second_q[req] <= second_slot[req];
         bank_q[req] <= bank[req];
+        for (int sample = 0; sample < Samples; sample++) begin
+          logic [11:0] column;
+          column = 12'(clamp(15'($signed(x_i[req])) + 15'(sample), 15'sd0,
+                             $signed({2'b00, width_i}) - 15'sd1));
+          column_q[req][sample] <= column[5:0];
+          from_q[req][sample] <= (column[11:6] == first_strip[req]) ? first_slot[req] :
+              second_slot[req];
+        end
       end
     end
   end
 
   always_comb begin
     for (int req = 0; req < Requesters; req++) begin
-      for (int sample = 0; sample < Samples; sample ++) begin
-        logic [11:0] column;
-        logic [Slots-1:0] from;
-        column = 12'(clamp(15'($signed(x_q[req])) + 15'(sample), 15'sd0,
-                           $signed({2'b00, width_i}) - 15'sd1));
-        from = (column[11:6] == strip_q[req]) ? first_q[req] : second_q[req];
+      for (int sample = 0; sample < Samples; sample++) begin
         data_o[req][sample] = '0;
         for (int slot = 0; slot < Slots; slot++) begin
           for (int b = 0; b < Banks; b++) begin
-            if (from[slot] && bank_q[req][b])
-              data_o[req][sample] = ram_data_i[slot][b][column[5:0]];
+            if (from_q[req][sample][slot] && bank_q[req][b])
+              data_o[req][sample] = ram_data_i[slot][b][column_q[req][sample]];
           end
         end
       end
