@@ -65,8 +65,8 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Two PU groups interleaved, and a cycle-exact schedule in the
        specification.
-     - ``top_refine_throughput_large`` measures 2,879 cycles per CTU, and
-       refinement of each CTU takes the 2,827 cycles that the unit test
+     - ``top_refine_throughput_large`` measures 2,916 cycles per CTU, and
+       refinement of each CTU takes the 2,864 cycles that the unit test
        (``fme_large``) measures with free reads. Passing.
    * - 6
      - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
@@ -74,7 +74,7 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Four independent 8x8 block slots per cycle (sixteen 4x4), each with its
        own PU and phase.
-     - ``fme_large`` and ``fme_small`` measure 2,827 and 9,375 cycles per CTU
+     - ``fme_large`` and ``fme_small`` measure 2,864 and 9,414 cycles per CTU
        with every read granted, the same for every CTU. Passing.
    * - 7
      - A temporal start at x = -140 with offsets 0 and 1 clamps both to -128,
@@ -105,15 +105,16 @@ yet, and a test marked failing is in the known-issues list of the README.
      - ``rd_limit_small`` and ``rd_limit_large`` check the 64 bursts in
        flight, and ``top_measure_latency_large`` runs two 10-bit references
        with refinement at 64 and 200 cycles of read latency against the
-       3,137-cycle period (2,879 and 2,884 cycles per CTU). Passing.
+       3,137-cycle period (2,932 and 2,936 cycles per CTU). Passing.
    * - 10
      - A quarter has one start point per step but four independently moving
        16x16 PUs, so a rate-2 first step caps accuracy near 82%.
      - medium
      - The accuracy program's first step is rate 1 over +/-48, and the budget
        field is 20 bits wide.
-     - ``top_refine_accuracy`` and ``top_refine_accuracy_large`` print every
-       miss and pass (96.9% and 98.4%). The same program without refinement
+     - ``top_refine_accuracy`` and ``top_refine_accuracy_large`` (SATD
+       deciding) and their ``_sad`` twins print every miss. See C2 for their
+       figures. The same program without refinement
        (``top_measure_accuracy``) cannot reach quarter-sample MVs and is a
        listed failure.
    * - B1
@@ -158,3 +159,85 @@ yet, and a test marked failing is in the known-issues list of the README.
        whether a job was stopped.
      - ``regs_small`` and ``regs_large`` (tag rule, abort meeting the job end,
        abort with nothing running) and ``top_abort`` in both builds. Passing.
+
+Review of bi-prediction and the refinement metric
+-------------------------------------------------
+
+Bi-prediction, the choice of refinement's deciding metric and the job
+statistics changed the architecture, so the plan for them was worked through
+the same way before their RTL was written. The findings below held for that
+plan.
+
+.. list-table:: Findings of the bi-prediction and metric review
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - C1
+     - The plan paired the two lanes' final predictions on the assumption
+       that refinement runs in lockstep. Each lane starts a CTU only when its
+       own strips have landed, so with the L1 strips behind a slower read
+       (latency per ID, or a reordered burst) lane 1 starts later and tme_bi
+       would average L0 blocks of one PU with L1 blocks of another.
+     - high
+     - tme_bi takes a beat only when both lanes offer one, and each lane holds
+       its stream until it is taken. No CTU-sized buffer is needed, because a
+       lane that arrives first only waits.
+     - ``bi_large`` and ``bi_large_2`` (lanes offering beats at different
+       times and with gaps) and ``top_bi_random_large`` and
+       ``top_bi_random_large_2`` with the DRAM model's reordering, bit-exact
+       against the model. Passing.
+   * - C2
+     - With the Hadamard SATD deciding, a single impulse pixel spreads over
+       the 64 coefficients of its block, and over 16 pictures of the accuracy
+       content an SATD decision found 73.5% of the true MVs against the target
+       of 95%.
+     - high
+     - A job field clamps the residual ahead of the transform (clip level in
+       8-bit units), and a second job field selects SAD as the deciding metric.
+       SATD stays the default.
+     - ``top_refine_accuracy`` and ``top_refine_accuracy_large`` (SATD with
+       clip 24) beside ``top_refine_accuracy_sad`` and
+       ``top_refine_accuracy_sad_large``, each printing its misses. SATD with
+       the clip passes in the small build (98.4%) and misses in the large one
+       (94.5%, a listed failure). Clip levels of 12, 16 and 32 gave 90.6%,
+       94.5% and 94.5% there. SAD deciding passes in both (96.9% and 98.4%).
+   * - C3
+     - A 128-bit record entry cannot hold two MVs of 16-bit components with a
+       24-bit SAD, SATD and cost, its flags and a PU index (145 bits).
+     - medium
+     - The bi-prediction entry has its own layout with 12-bit MV components,
+       which hold every MV that the build's range allows, and fields sized to
+       the largest SAD, SATD and cost of a 64x64 PU.
+     - ``top_bi_random_large`` and ``top_bi_random_large_2`` check every
+       field against the model, and the invariant checker recomputes the cost
+       from the record alone. Passing.
+   * - C4
+     - A strip error on one lane only would leave a CTU with a valid L0 result
+       and no L1 result, and a bi entry built from one of them.
+     - medium
+     - A read error marks the whole CTU, and the bi entry of a marked CTU
+       carries no result.
+     - ``top_bi_read_error_large`` against the model. Passing.
+   * - C5
+     - The final-prediction pass adds 64 beats per CTU to refinement, and with
+       two 10-bit references the large build was at 2,897 cycles per CTU
+       against the 3,137-cycle period.
+     - medium
+     - The pass uses all four SATD slots and only runs for bi-prediction jobs.
+     - ``top_measure_latency_large`` with two 10-bit references, refinement
+       and bi-prediction at 64 and 200 cycles of read latency
+       (``top_measure_latency_bi_large``, 3,034 and 3,039 cycles per CTU).
+       Passing.
+   * - C6
+     - A read error response and a write error response can arrive in the
+       same cycle, and the first-error registers would then depend on the
+       RTL's arbitration.
+     - low
+     - The specification gives the read priority (Where requests meet).
+     - ``regs_small`` and ``regs_large``, and ``rd_*`` for the address of
+       each stream. Passing.
