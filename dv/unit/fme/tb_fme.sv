@@ -215,7 +215,7 @@ module tb_fme #(
         bi_errors++;
       end else begin
         for (int slot = 0; slot < Slots; slot++) begin
-          int b = Slots * bi_beats + slot;
+          automatic int b = Slots * bi_beats + slot;
           int got[134];
           for (int i = 0; i < 64; i++) begin
             got[i] = int'($signed(bi[slot].pred[i]));
@@ -412,7 +412,8 @@ module tb_fme #(
       repeat (abort_after) begin
         @(negedge clk);
         if (out_valid) begin
-          $error("tb_fme: CTU offered before the abort");
+          $error("tb_fme: CTU offered %0d cycles before the abort",
+                 abort_after + start_cycle - cycle);
           errors++;
         end
       end
@@ -536,9 +537,10 @@ module tb_fme #(
     run_ctu(3, 1, 1, 1);
     start_job(1, 0, int'(MetricSad), draw(0, 1) * draw(1, 40));
     run_ctu(1, 2, 1, 1);
+    // Aborts stay below 2,864 cycles, the shortest refined CTU (large build, no stalls)
     if (scenario == "abort") begin
       start_job(1, 0, -1, -1, int'(Large));
-      run_ctu(2, 1, 1, 0, draw(1, 3000));
+      run_ctu(2, 1, 1, 0, draw(1, 2800));
       start_job(1, 0, -1, -1, int'(Large));
       run_ctu(1, 1, 1, 0, draw(100, 2000));
       start_job(1, 0);
