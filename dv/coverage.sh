@@ -49,6 +49,7 @@ if [[ $1 == report ]]; then
     exit 1
   fi
   rm -f "$out"/uncovered_*.txt
+  missing=()
 
   for build in small large; do
     data=()
@@ -64,13 +65,10 @@ if [[ $1 == report ]]; then
     verilator_coverage --write-info "$out/$build.info" "${data[@]}"
     verilator_coverage --annotate "$out/annotated_$build" "${data[@]}" > /dev/null
 
-    # A module that no test elaborates has no points at all, so name every file without points
+    # Files without points in this build, checked once both builds are in
     lists=(rtl/tme_$build.f $(sed -n 's|^-f ||p' rtl/tme_$build.f))
     for file in $(grep -h -v -e '^//' -e '^-f ' "${lists[@]}" | grep -v '_pkg.sv$' | sort -u); do
-      if ! grep -q "^SF:$file\$" "$out/$build.info"; then
-        echo "$build build: no coverage points in $file"
-        status=1
-      fi
+      grep -q "^SF:$file\$" "$out/$build.info" || missing+=("$file")
     done
 
     # RTL lines and branch points, less the exclusions; each is PATH or PATH:FIRST-LAST
@@ -157,6 +155,17 @@ if [[ $1 == report ]]; then
         printf "%s build: %d of %d cover points hit\n", build, points - missed, points
         exit (missed > 0)
       }' "${data[@]}" || status=1
+  done
+
+  # A module that no test elaborates has no points at all. A file may lack points in one build
+  # only, as tme_bi does in the small one, and a file of continuous assignments alone has none,
+  # which its exclusion states.
+  for file in $(printf '%s\n' "${missing[@]}" | sort -u); do
+    grep -q "^SF:$file\$" "$out/small.info" "$out/large.info" 2> /dev/null && continue
+    if ! grep -v -E '^[[:space:]]*(#|$)' "$exclusions" | awk '{print $1}' | grep -q -x -F "$file"; then
+      echo "no coverage points in $file in either build"
+      status=1
+    fi
   done
   exit $status
 fi
