@@ -643,9 +643,11 @@ module tme_top
       .out_data_o (rec_port)
   );
 
+  // The buffer's data flops have no reset, so TLAST is qualified by TVALID to stay known
   always_comb begin
     rec_req_o = rec_port;
     rec_req_o.tvalid = rec_port_valid;
+    rec_req_o.tlast = rec_port_valid && rec_port.tlast;
     rec_out_rsp = rec_rsp_i;
     rec_out_rsp.tready = rec_skid_ready;
   end
