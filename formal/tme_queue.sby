@@ -13,9 +13,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL tme_pkg.sv tme_regs_queue.sv tme_fv_queue_dut.sv tme_fv_queue_check.sv tme_fv_queue.sv -f depth.f --top tme_fv_queue --blackboxed-module tme_fv_queue_dut
+read_slang -D FORMAL tme_pkg.sv tme_fifo.sv tme_regs_queue.sv tme_fv_queue_dut.sv tme_fv_queue_check.sv tme_fv_queue.sv -f depth.f --top tme_fv_queue --blackboxed-module tme_fv_queue_dut
 delete =tme_fv_queue_dut
-read_slang --ignore-assertions tme_pkg.sv tme_regs_queue.sv tme_fv_queue_dut.sv -f depth.f --top tme_fv_queue_dut
+read_slang --ignore-assertions tme_pkg.sv tme_fifo.sv tme_regs_queue.sv tme_fv_queue_dut.sv -f depth.f --top tme_fv_queue_dut
 setparam -unset Depth tme_fv_queue/t:tme_fv_queue_dut
 setparam -unset Width tme_fv_queue/t:tme_fv_queue_dut
 setparam -unset CountBits tme_fv_queue/t:tme_fv_queue_dut
@@ -32,6 +32,7 @@ depth4: -G Depth=4
 
 [files]
 ../rtl/tme_pkg.sv
+../rtl/common/tme_fifo.sv
 ../rtl/tme_regs_queue.sv
 tme_fv_queue_dut.sv
 tme_fv_queue_check.sv

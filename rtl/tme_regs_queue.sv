@@ -1,9 +1,9 @@
 // Job queue of the register block
 //
-// Jobs are written at the tail on a push and leave from the head on a pop, in push order. The head
-// is read straight from the flops, and full and count come from registers only, so the APB decode
-// that looks at them sees no path through the validation logic. A push into a full queue is
-// dropped, and the register block refuses it before it gets here.
+// The queue is a tme_fifo whose head is read straight from its flops, and full and count come
+// from the FIFO's count register, so the APB decode that looks at them sees no path through the
+// validation logic. A push into a full queue is dropped, and the register block refuses it before
+// it gets here.
 module tme_regs_queue
   import tme_pkg::*;
 #(
@@ -22,51 +22,27 @@ module tme_regs_queue
     output logic                   full_o
 );
 
-  localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam logic [PtrBits-1:0] LastPtr = PtrBits'(Depth - 1);
   localparam logic [CountBits-1:0] FullCount = CountBits'(Depth);
 
-  entry_t [Depth-1:0] entries_q;
-  logic [PtrBits-1:0] tail_q;
-  logic [PtrBits-1:0] head_q;
-  logic [CountBits-1:0] count_q;
-  logic push;
-  logic pop;
+  logic in_ready;
 
-  assign full_o = count_q == FullCount;
-  assign valid_o = count_q != '0;
-  assign head_o = entries_q[head_q];
-  assign count_o = count_q;
-  assign push = push_i && !full_o;
-  assign pop = pop_i && valid_o;
+  tme_fifo #(
+      .T    (entry_t),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (push_i),
+      .in_ready_o (in_ready),
+      .in_data_i  (entry_i),
+      .out_valid_o(valid_o),
+      .out_ready_i(pop_i),
+      .out_data_o (head_o),
+      .count_o    (count_o)
+  );
 
-  // Stored jobs, data only, so no reset
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      entries_q[tail_q] <= entry_i;
-    end
-  end
-
-  // Pointers and count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q  <= '0;
-      head_q  <= '0;
-      count_q <= '0;
-    end else begin
-      if (push) begin
-        tail_q <= (tail_q == LastPtr) ? '0 : tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= (head_q == LastPtr) ? '0 : head_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
+  assign full_o = count_o == FullCount;
 
   // Assertions
   a_control_known :
@@ -82,13 +58,12 @@ module tme_regs_queue
   else $error("tme_regs_queue: pop from an empty queue");
 
   a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= FullCount)
   else $error("tme_regs_queue: count past the depth");
 
-  a_pointers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (tail_q == head_q) == (count_q == '0 || count_q == FullCount))
-  else $error("tme_regs_queue: pointers disagree with the count");
+  a_full_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_o == !in_ready)
+  else $error("tme_regs_queue: full flag disagrees with the FIFO");
 
   a_head_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && !pop_i |=> $stable(head_o))
