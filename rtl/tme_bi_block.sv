@@ -194,4 +194,77 @@ module tme_bi_block
     sad_o  <= sad_10_q;
   end
 
+  // Checks
+  //
+  // The block has no reset and no valid, and its registers may start at any value. Each check
+  // therefore follows a stage's values down the pipeline, which moves every cycle, and judges
+  // what they become.
+  localparam int unsigned FullBits = MagBits + 2;
+  localparam int unsigned SatdStages = 6;
+  localparam int unsigned OutStages = 8;
+  localparam coef_t CoefLimit = coef_t'(Samples * 1023);
+
+  function automatic logic residuals_bounded(residual_t [Samples-1:0] values);
+    for (int k = 0; k < Samples; k++) begin
+      if ($isunknown(values[k]) || values[k] < -residual_t'(1023)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic [FullBits-1:0] full_sum;
+  logic [SadBlockBits-1:0] magnitude_sum;
+
+  assign full_sum = FullBits'(mag4_q[0]) + FullBits'(mag4_q[1]) + FullBits'(mag4_q[2]) +
+      FullBits'(mag4_q[3]);
+
+  always_comb begin
+    magnitude_sum = '0;
+    for (int k = 0; k < Samples; k++) magnitude_sum += SadBlockBits'(magnitude_q[k]);
+  end
+
+  for (genvar k = 0; k < Samples; k++) begin : g_sample_check
+    a_clamp_in_limit :
+    assert property (@(posedge clk_i) !$isunknown(
+        {limit_i, residual_q[k]}
+    ) && limit_i != '0 |=> clamped_q[k] <= residual_t'({1'b0, $past(
+        limit_i
+    )}) && clamped_q[k] >= -residual_t'({1'b0, $past(
+        limit_i
+    )}))
+    else $error("tme_bi_block: residual %0d past the clip", k);
+
+    a_coef_fits :
+    assert property (@(posedge clk_i) residuals_bounded(
+        clamped_q
+    ) |-> ##3 coef_q[k] >= -CoefLimit && coef_q[k] <= CoefLimit)
+    else $error("tme_bi_block: coefficient %0d past 64 samples of 1023", k);
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_partial_check
+    a_partial_fits :
+    assert property (@(posedge clk_i) residuals_bounded(
+        clamped_q
+    ) |-> ##(SatdStages-1) FullBits'(mag16_q[4*k]) + FullBits'(mag16_q[4*k+1]) +
+        FullBits'(mag16_q[4*k+2]) + FullBits'(mag16_q[4*k+3]) < FullBits'(1 << MagBits))
+    else $error("tme_bi_block: partial SATD sum %0d past %0d bits", k, MagBits);
+  end
+
+  a_sum_fits :
+  assert property (@(posedge clk_i) residuals_bounded(
+      clamped_q
+  ) |-> ##SatdStages full_sum < FullBits'(1 << MagBits))
+  else $error("tme_bi_block: SATD sum past %0d bits", MagBits);
+
+  a_sum_even :
+  assert property (@(posedge clk_i) residuals_bounded(clamped_q) |-> ##SatdStages !full_sum[0])
+  else $error("tme_bi_block: odd SATD sum, so the halving drops a bit");
+
+  a_sad_aligned :
+  assert property (@(posedge clk_i) !$isunknown(
+      magnitude_q
+  ) |-> ##OutStages sad_o == $past(
+      magnitude_sum, OutStages
+  ))
+  else $error("tme_bi_block: block SAD out of step with its SATD");
+
 endmodule

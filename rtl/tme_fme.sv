@@ -677,4 +677,17 @@ module tme_fme
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !bi_valid_o)
   else $error("tme_fme lane %0d: CTU offered with beats still to take", Lane);
 
+  // Cover the reads of ctx here and in tme_fme_result, which has three entries behind two bits
+  a_buffer_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_buffer != 2'd3 && final_buffer != 2'd3 && write_buffer != 2'd3)
+  else $error("tme_fme lane %0d: group buffer index past the third buffer", Lane);
+
+  // Covers the read of the MVPs in tme_fme_final, which has five entries behind a three-bit unit
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_tap_check
+    a_tap_unit_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tap_tag[slot].cycle.unit < 3'(NumUnits))
+    else $error("tme_fme lane %0d: slot %0d result of an unknown unit", Lane, slot);
+  end
+
 endmodule

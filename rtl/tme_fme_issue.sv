@@ -371,4 +371,55 @@ module tme_fme_issue
   logic unused;
   assign unused = ^{stage_region_q, stage_q.id};
 
+  // Checks
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {stop_i, start_i, refining_i, working_i, free_i, final_busy_i, final_issue_i, load_busy_i}
+  ))
+  else $error("tme_fme_issue: unknown control input");
+
+  // Cover the reads of ctx_q and the buffer flags, which have three entries behind two bits
+  a_buffers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_buffer != 2'd3 && step_buffer_q != 2'd3 && stage_q.buffer != 2'd3)
+  else $error("tme_fme_issue: group buffer index past the third buffer");
+
+  a_free_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_i |-> free_buffer_i != 2'd3)
+  else $error("tme_fme_issue: free of a buffer past the third");
+
+  a_free_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_i && !stop_i && !start_i |-> !buffer_free_q[free_buffer_i])
+  else $error("tme_fme_issue: free of a buffer that holds no group");
+
+  // FillLoad ends on the first idle cycle of the loaders, so they must be busy right after a start
+  a_load_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_start_o && !stop_i && !start_i |=> load_busy_i != '0 || stop_i || start_i)
+  else $error("tme_fme_issue: loaders idle in the cycle after a load start");
+
+  a_step_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_state_q == IssueRun |-> buffer_loaded_q[step_buffer_q] &&
+                   buffer_id_q[step_buffer_q] == step_id_q)
+  else $error("tme_fme_issue: step runs on a buffer that does not hold its group");
+
+  a_final_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) final_issue_i |-> final_busy_i)
+  else $error("tme_fme_issue: final-pass cycle outside a final pass");
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_check
+    a_slot_addr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_valid_o[slot] |-> slot_addr_o[slot] < PatchAddrBits'(3 * PerBuffer))
+    else $error("tme_fme_issue: slot %0d reads past the patch buffers", slot);
+
+    a_slot_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_o[slot] |-> !$isunknown(
+        {slot_addr_o[slot], slot_offset_o[slot]}
+    ))
+    else $error("tme_fme_issue: slot %0d issued with an unknown address or offset", slot);
+  end
+
 endmodule

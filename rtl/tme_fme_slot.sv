@@ -166,4 +166,35 @@ module tme_fme_slot
   assign tag_o = tag_q[Latency-1];
   assign inter_tag_o = tag_q[InterLatency-1];
 
+  // Checks
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({wr_en_i, valid_i}))
+  else $error("tme_fme_slot: unknown write enable or valid");
+
+  a_write_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> wr_addr_i < AddrBits'(Depth))
+  else $error("tme_fme_slot: patch write past the buffer depth");
+
+  a_read_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> addr_i < AddrBits'(Depth))
+  else $error("tme_fme_slot: patch read past the buffer depth");
+
+  // The RAM leaves a read of the entry written in the same cycle undefined
+  a_no_read_of_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_en_i && valid_i |-> wr_addr_i != addr_i)
+  else $error("tme_fme_slot: patch read in the cycle it is written");
+
+  a_result_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
+  else $error("tme_fme_slot: region result missing %0d cycles after its issue", Latency);
+
+  a_result_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency))
+  else $error("tme_fme_slot: region result without an issue");
+
+  a_result_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown({satd_o, sad_o}))
+  else $error("tme_fme_slot: unknown SATD or SAD");
+
 endmodule

@@ -275,4 +275,49 @@ module tme_fme_track
     end
   end
 
+  // Checks
+  a_control_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({clear_i, valid_i}))
+  else $error("tme_fme_track: unknown clear or valid");
+
+  // Covers the read of mvp_i, which has five entries behind a three-bit unit
+  a_unit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   valid_i && cycle_i.last_of_pos |-> cycle_i.unit < 3'(NumUnits))
+  else $error("tme_fme_track: position of an unknown unit");
+
+  // Only final-pass results come outside a refinement cycle, and they are not summed here
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_check
+    a_slot_in_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !valid_i && slot_i[slot].valid |-> cycle_i.predict)
+    else $error("tme_fme_track: refinement result of slot %0d outside a cycle", slot);
+  end
+
+  a_cycle_not_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !cycle_i.predict)
+  else $error("tme_fme_track: final-pass cycle taken as a refinement cycle");
+
+  a_slot_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(slot_i))
+  else $error("tme_fme_track: unknown slot tag in a cycle");
+
+  a_sums_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_q |-> !$isunknown(
+      {pos_satd_q, pos_sad_q, pos_seen_q}
+  ))
+  else $error("tme_fme_track: unknown position sums");
+
+  a_step_done_quarter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_o |-> $past(
+      cost_tag_q.quarter_step && cost_tag_q.last_of_step
+  ))
+  else $error("tme_fme_track: step done outside the end of a quarter step");
+
+  a_winner_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_done_o |-> !$isunknown(
+      best_q[step_set_o]
+  ))
+  else $error("tme_fme_track: unknown winner at the end of a step");
+
 endmodule
