@@ -271,6 +271,19 @@ tme_mvp
 One per lane. Line buffer of the lane, left results, MVP and predictors,
 lambda, the trackers of all PUs of the lane and the double-buffered results.
 
+The trackers are kept in flops. Every candidate reads, compares and rewrites
+the trackers of all PUs of its unit in the cycle it is costed: 41 trackers of
+83 bits (3,403 bits) in the small build, which sends a candidate at most every
+four cycles, and 81 trackers (6,723 bits) in the large build, which sends one
+every cycle. A register file serves 46 or 64 bits a port and cycle, so holding
+five unit rows of 6,723 bits would take 106 macros with five of their 32 or 64
+rows used, against 27,971 flops. In the small build, four cycles per
+candidate would allow 20 macros of 32 x 46 at 20 of their 32 rows, whose area
+with the placement halo (4,193 um2) is no less than that of the 14,027
+tracker flops of the five units (4,090 um2 before their enable multiplexers).
+It would also add three cycles to every update and need a second read port
+for the result copy.
+
 .. list-table::
    :header-rows: 1
 

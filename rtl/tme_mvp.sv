@@ -51,6 +51,7 @@ module tme_mvp
   localparam int unsigned ResultDepth = PusLane;
   localparam int unsigned ResultAddrBits = $clog2(ResultDepth);
   localparam int unsigned ScaledBits = 2 * QmvBits;
+  localparam int unsigned UnitCodes = 2 ** $bits(unit_e);
   localparam int unsigned FactorHalfBits = QmvBits / 2;
   localparam int unsigned LowBits = QmvBits + FactorHalfBits + 1;
   localparam int unsigned HighBits = QmvBits + FactorHalfBits;
@@ -175,6 +176,11 @@ module tme_mvp
   logic         [           5:0] qp_q;
   logic         [LambdaBits-1:0] lambda_q;
 
+  // Unit codes past UnitQ3 read zero rather than past the end of the temporal blocks
+  temporal_t    [ UnitCodes-1:0] temporal_padded;
+
+  assign temporal_padded = (UnitCodes * $bits(temporal_t))'(fetch_i.temporal);
+
   assign ctu_x = fetch_i.token.ctu_x;
   assign ctu_y = fetch_i.token.ctu_y;
   assign right_exists = 7'(ctu_x) + 7'd1 < job_i.ctu_cols;
@@ -204,7 +210,7 @@ module tme_mvp
       block_x   = above_col;
       block_y   = {4'b0, ctu_y, 2'b00} + {10'b0, qy, 1'b1};
     end
-    temporal_valid = fetch_i.temporal[start_unit_q].valid[Lane];
+    temporal_valid = temporal_padded[start_unit_q].valid[Lane];
     above_ok = ctu_y != '0 && above_col < ImvBits'(job_i.block_cols) &&
         line_valid_q[above_col[7:0]];
     temporal_ok = job_i.temporal && temporal_valid &&
@@ -273,7 +279,7 @@ module tme_mvp
       qmv_t mv;
       logic signed [FactorHalfBits:0] factor_low;
       logic signed [FactorHalfBits-1:0] factor_high;
-      mv = fetch_i.temporal[part_unit].mv[Lane];
+      mv = temporal_padded[part_unit].mv[Lane];
       factor_low = {1'b0, job_i.tscale[Lane][FactorHalfBits-1:0]};
       factor_high = job_i.tscale[Lane][QmvBits-1:FactorHalfBits];
       part_low_x_q  <= mv.x * factor_low;

@@ -37,6 +37,8 @@ module tme_mvp_track
   localparam int unsigned RateBits = LambdaBits + BitsBits - 4;
   localparam int unsigned TieBits = MvdSumBits + 2 * ImvBits;
   localparam int unsigned Stages = 4;
+  localparam int unsigned UnitCodes = 2 ** $bits(unit_e);
+  localparam int unsigned ReadRows = 2 ** $clog2(Pus);
 
   typedef logic signed [MvdBits-1:0] mvd_t;
 
@@ -57,13 +59,16 @@ module tme_mvp_track
   endfunction
 
   // MVD against the unit's predictor
-  logic      mvd_valid_q;
-  cand_tag_t mvd_tag_q;
-  mvd_t      mvd_x_q;
-  mvd_t      mvd_y_q;
-  imv_t      cand_mvp;
+  logic                      mvd_valid_q;
+  cand_tag_t                 mvd_tag_q;
+  mvd_t                      mvd_x_q;
+  mvd_t                      mvd_y_q;
+  imv_t                      cand_mvp;
+  imv_t      [UnitCodes-1:0] mvp_padded;
 
-  assign cand_mvp = mvp_i[cand_tag_i.unit];
+  // Unit codes past UnitQ3 read zero rather than past the end of mvp_i
+  assign mvp_padded = (UnitCodes * $bits(imv_t))'(mvp_i);
+  assign cand_mvp   = mvp_padded[cand_tag_i.unit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) mvd_valid_q <= 1'b0;
@@ -265,9 +270,13 @@ module tme_mvp_track
     for (int q = 0; q < Quarters; q++) prior_o[q+1] = entry_first[q].mv;
   end
 
-  assign read_mv_o   = read_row[read_index_i].mv;
-  assign read_sad_o  = read_row[read_index_i].sad;
-  assign read_cost_o = read_row[read_index_i].cost;
+  // Indices past the last PU read zero rather than past the end of the row
+  tracker_t [ReadRows-1:0] read_padded;
+
+  assign read_padded = (ReadRows * $bits(tracker_t))'(read_row);
+  assign read_mv_o   = read_padded[read_index_i].mv;
+  assign read_sad_o  = read_padded[read_index_i].sad;
+  assign read_cost_o = read_padded[read_index_i].cost;
 
   // Step and drain flags of the tag are not needed past the SAD tree
   logic unused_tag;
