@@ -402,6 +402,19 @@ the one waiting for its quarter step, the one in its half step and the one
 being loaded. A group's patches are loaded once its CU words have been copied,
 and a buffer is reused when the winners of its group have been written.
 
+A slot reads one whole patch with its source block each cycle, 2,560 bits in
+the small build and 3,200 in the large one, so the patch buffer is as wide as
+that and 3 x 64 / slots entries deep (192 and 48). Three buffers fill only
+three quarters of a power-of-two depth. In the small build we therefore cut
+each entry in two halves and keep them in three RAMs of 128 entries: buffer b
+keeps its first half in rows 0 to 63 of RAM b and its second half in rows 64 to
+127 of RAM b + 1 (mod 3). Entry 5 of buffer 2, for example, is row 5 of RAM 2
+and row 69 of RAM 0. An entry then takes one row in each of two RAMs, every
+macro is full, and a slot needs 60 register-file macros instead of 80. The
+large build keeps a single RAM of 48 entries in 50 macros of 64 rows, because
+reading 3,200 bits in one cycle takes 50 macros of 64 bits whatever their
+depth. ``tme_fme_patches`` picks the shape with the smaller macro area.
+
 The loaders of a lane share the ring banks of tme_win, and the loaders of both
 lanes share the source banks. We keep them apart with a bank phase, a 3-bit
 count from reset that every lane runs on the same clock. In the cycle with

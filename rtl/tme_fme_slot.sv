@@ -49,9 +49,9 @@ module tme_fme_slot
 
   logic [PatchBits-1:0] rd_data;
 
-  tme_ram_1r1w #(
-      .Depth(Depth),
-      .Width(PatchBits)
+  tme_fme_patches #(
+      .PerBuffer(Depth / 3),
+      .Width    (PatchBits)
   ) u_patches (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en_i),
