@@ -41,6 +41,16 @@ static size_t marks_room;
 static int marked_total;
 static int budget_total;
 
+/* Refinement of every record, kept for the miss reports of the accuracy tests */
+typedef struct {
+  int lambda;
+  tme_pred_t pred[2][TME_UNITS];
+  tme_refine_trace_t trace[2][TME_MAX_PUS_LANE];
+} tme_ctu_refine_t;
+
+static tme_ctu_refine_t *refine_log;
+static size_t refine_log_room;
+
 /* Per-job state of the CTU walk */
 typedef struct {
   int valid;
@@ -532,11 +542,13 @@ static int reserve_results(void) {
   if (!reserve((void **)&cycles, &cycles_room, ctus * 2u * sizeof(int))) return 0;
   if (!reserve((void **)&stops, &stops_room, ctus * 2u * sizeof(int))) return 0;
   if (!reserve((void **)&marks, &marks_room, ctus)) return 0;
+  if (!reserve((void **)&refine_log, &refine_log_room, ctus * sizeof(tme_ctu_refine_t))) return 0;
   memset(records, 0, record_bytes);
   memset(field, 0, field_bytes);
   memset(cycles, 0, ctus * 2u * sizeof(int));
   memset(stops, 0, ctus * 2u * sizeof(int));
   memset(marks, 0, ctus);
+  memset(refine_log, 0, ctus * sizeof(tme_ctu_refine_t));
   return 1;
 }
 
@@ -615,8 +627,11 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
     }
 
     if (enabled && refine_on)
-      tme_refine_lane(&build, &job, &src_plane, &ref_plane[l], cx, cy, lambda, pred[l], entry[l]);
+      tme_refine_lane(&build, &job, &src_plane, &ref_plane[l], cx, cy, lambda, pred[l], entry[l],
+                      refine_log[index].trace[l]);
   }
+  refine_log[index].lambda = lambda;
+  memcpy(refine_log[index].pred, pred, sizeof(pred));
 
   for (int k = 0; k < TME_TWO_NX_TWO_N; k++) {
     int lane_index;
@@ -787,3 +802,32 @@ int tme_model_marked_count(void) { return marked_total; }
 int tme_model_budget_count(void) { return budget_total; }
 
 int tme_model_job_tag(void) { return job.tag; }
+
+int tme_model_refine_trace(int record, int lane, int pu, int *int_x, int *int_y, int *half_x,
+                           int *half_y) {
+  if (record < 0 || record >= job_records || lane < 0 || lane >= build.lanes || pu < 0 ||
+      pu >= build.pus_lane)
+    return 0;
+  const tme_refine_trace_t *t = &refine_log[record].trace[lane][pu];
+  *int_x = t->int_mv[0];
+  *int_y = t->int_mv[1];
+  *half_x = t->half_mv[0];
+  *half_y = t->half_mv[1];
+  return t->refined;
+}
+
+int tme_model_refine_cost(int record, int lane, int pu, int qx, int qy, unsigned int *metric,
+                          unsigned int *cost) {
+  if (record < 0 || record >= job_records || lane < 0 || lane >= build.lanes ||
+      lane >= job.num_refs || pu < 0 || pu >= build.pus_lane || !refine_built || !job.refine)
+    return 0;
+  uint32_t sad;
+  uint32_t satd;
+  int mvd_sum;
+  const tme_ctu_refine_t *c = &refine_log[record];
+  tme_refine_cost(&build, &job, &src_plane, &ref_plane[lane], record % job.ctu_cols,
+                  record / job.ctu_cols, c->lambda, c->pred[lane], pu, qx, qy, &sad, &satd, cost,
+                  &mvd_sum);
+  *metric = job.metric == TME_METRIC_SAD ? sad : satd;
+  return 1;
+}

@@ -64,6 +64,15 @@ int tme_model_marked_count(void);
 int tme_model_budget_count(void);
 int tme_model_job_tag(void);
 
+/* Refinement of a lane PU of the last job, in quarter samples. tme_model_refine_trace gives
+   the integer best and the half-sample winner and returns whether the PU was refined.
+   tme_model_refine_cost gives the deciding metric and cost of any position, and returns 0
+   when the job did not refine. */
+int tme_model_refine_trace(int record, int lane, int pu, int *int_x, int *int_y, int *half_x,
+                           int *half_y);
+int tme_model_refine_cost(int record, int lane, int pu, int qx, int qy, unsigned int *metric,
+                          unsigned int *cost);
+
 /* Both switches start cleared, and a job's refinement or bi-prediction flag
    is then run as if clear. The testbench sets them for the features the block
    has. */

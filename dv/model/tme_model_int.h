@@ -208,10 +208,21 @@ void tme_plane_load(tme_plane_t *plane, uint32_t base, uint32_t stride, int widt
                     int bit10, int want_full);
 void tme_plane_free(tme_plane_t *plane);
 
-/* Refinement and bi-prediction */
+/* Refinement steps of one lane PU, quarter samples */
+typedef struct {
+  int refined;
+  int int_mv[2];
+  int half_mv[2];
+} tme_refine_trace_t;
+
+/* Refinement and bi-prediction. The trace may be NULL. */
 void tme_refine_lane(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
                      const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
-                     tme_entry_t *entry);
+                     tme_entry_t *entry, tme_refine_trace_t *trace);
+void tme_refine_cost(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
+                     const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
+                     int p, int qx, int qy, uint32_t *sad, uint32_t *satd, uint32_t *cost,
+                     int *mvd_sum);
 void tme_bi_entries(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
                     const tme_plane_t *ref0, const tme_plane_t *ref1, int cx, int cy, int lambda,
                     const tme_pred_t *pred0, const tme_pred_t *pred1, const tme_entry_t *lane0,

@@ -165,9 +165,11 @@ typedef struct {
   uint32_t sad;
 } tme_fme_best_t;
 
-static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
-                      const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
-                      int p, tme_entry_t *entry) {
+/* SAD, SATD and cost of one position of a lane PU */
+void tme_refine_cost(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
+                     const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
+                     int p, int qx, int qy, uint32_t *sad, uint32_t *satd, uint32_t *cost,
+                     int *mvd_sum) {
   static int prediction[64 * 64];
   int bit_depth = job->bit10 ? 10 : 8;
   int unit;
@@ -175,16 +177,37 @@ static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_
   int y;
   int w;
   int h;
-  tme_fme_best_t best;
 
   pu_rect(build, cx, cy, p, &unit, &x, &y, &w, &h);
-  const int *mvp = pred[unit].mvp;
+  uni_prediction(ref, bit_depth, x, y, w, h, qx, qy, prediction);
+  tme_distortion(src, job, x, y, w, h, prediction, sad, satd);
+
+  int mvd_x = qx - pred[unit].mvp[0];
+  int mvd_y = qy - pred[unit].mvp[1];
+  *mvd_sum = (mvd_x < 0 ? -mvd_x : mvd_x) + (mvd_y < 0 ? -mvd_y : mvd_y);
+  uint32_t metric = job->metric == TME_METRIC_SAD ? *sad : *satd;
+  *cost = metric + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
+}
+
+static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
+                      const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
+                      int p, tme_entry_t *entry, tme_refine_trace_t *trace) {
+  tme_fme_best_t best;
+
   memset(&best, 0, sizeof(best));
+  if (trace) {
+    trace->int_mv[0] = entry->mv_x;
+    trace->int_mv[1] = entry->mv_y;
+  }
 
   for (int phase = 0; phase < 2; phase++) {
     int centre_x = phase ? best.track.mv_x : entry->mv_x;
     int centre_y = phase ? best.track.mv_y : entry->mv_y;
     int span = phase ? 1 : 2;
+    if (phase && trace) {
+      trace->half_mv[0] = best.track.mv_x;
+      trace->half_mv[1] = best.track.mv_y;
+    }
     for (int dy = -1; dy <= 1; dy++)
       for (int dx = -1; dx <= 1; dx++) {
         if (phase && dx == 0 && dy == 0) continue;
@@ -196,14 +219,10 @@ static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_
 
         uint32_t sad;
         uint32_t satd;
-        uni_prediction(ref, bit_depth, x, y, w, h, qx, qy, prediction);
-        tme_distortion(src, job, x, y, w, h, prediction, &sad, &satd);
-
-        int mvd_x = qx - mvp[0];
-        int mvd_y = qy - mvp[1];
-        int mvd_sum = (mvd_x < 0 ? -mvd_x : mvd_x) + (mvd_y < 0 ? -mvd_y : mvd_y);
-        uint32_t metric = job->metric == TME_METRIC_SAD ? sad : satd;
-        uint32_t cost = metric + tme_lambda_term(lambda, tme_eg_bits(mvd_x) + tme_eg_bits(mvd_y));
+        uint32_t cost;
+        int mvd_sum;
+        tme_refine_cost(build, job, src, ref, cx, cy, lambda, pred, p, qx, qy, &sad, &satd, &cost,
+                        &mvd_sum);
         if (tme_track_better(cost, mvd_sum, qx, qy, &best.track)) {
           tme_track_offer(&best.track, satd, cost, mvd_sum, qx, qy);
           best.sad = sad;
@@ -218,12 +237,13 @@ static void refine_pu(const tme_build_t *build, const tme_job_t *job, const tme_
   entry->cost = best.track.cost;
   entry->refined = 1;
   entry->satd_valid = 1;
+  if (trace) trace->refined = 1;
 }
 
 /* Every 2Nx2N PU and the cheapest split of every CU of 16 and above */
 void tme_refine_lane(const tme_build_t *build, const tme_job_t *job, const tme_plane_t *src,
                      const tme_plane_t *ref, int cx, int cy, int lambda, const tme_pred_t *pred,
-                     tme_entry_t *entry) {
+                     tme_entry_t *entry, tme_refine_trace_t *trace) {
   int refine[TME_MAX_PUS_LANE];
   int splits = job->amp ? 6 : 2;
 
@@ -251,7 +271,8 @@ void tme_refine_lane(const tme_build_t *build, const tme_job_t *job, const tme_p
   }
 
   for (int p = 0; p < build->pus_lane; p++)
-    if (refine[p]) refine_pu(build, job, src, ref, cx, cy, lambda, pred, p, &entry[p]);
+    if (refine[p])
+      refine_pu(build, job, src, ref, cx, cy, lambda, pred, p, &entry[p], trace ? &trace[p] : NULL);
 }
 
 /* HEVC default weighted bi-prediction of every 2Nx2N PU */

@@ -56,6 +56,24 @@ package tme_tb_pkg;
   import "DPI-C" function int tme_model_marked_count();
   import "DPI-C" function int tme_model_budget_count();
   import "DPI-C" function int tme_model_job_tag();
+  import "DPI-C" function int tme_model_refine_trace(
+    int record,
+    int lane,
+    int pu,
+    output int int_x,
+    output int int_y,
+    output int half_x,
+    output int half_y
+  );
+  import "DPI-C" function int tme_model_refine_cost(
+    int record,
+    int lane,
+    int pu,
+    int qx,
+    int qy,
+    output int unsigned metric,
+    output int unsigned cost
+  );
 
   // Register map
   localparam int unsigned RegId = 'h000;

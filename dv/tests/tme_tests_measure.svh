@@ -180,6 +180,7 @@ task test_measure_accuracy();
   run_job(job);
   foreach (job.records[r]) begin
     header_t h = job.records[r].header;
+    int record = int'(h.cy * job.ctu_cols() + h.cx);
     for (int by = 0; by < 4; by++) begin
       for (int bx = 0; bx < 4; bx++) begin
         int gx = 4 * h.cx + bx;
@@ -194,19 +195,82 @@ task test_measure_accuracy();
         blocks++;
         if (e.mv_x == true_x[gy*1024+gx] && e.mv_y == true_y[gy*1024+gx]) begin
           hits++;
-        end else begin
+        end else if (!job.refine) begin
           $display("accuracy miss: block (%0d,%0d) true (%0d,%0d) found (%0d,%0d)", gx, gy,
                    true_x[gy*1024+gx], true_y[gy*1024+gx], e.mv_x, e.mv_y);
+        end else begin
+          report_refine_miss(record, pu16_index(bx, by), gx, gy, true_x[gy*1024+gx],
+                             true_y[gy*1024+gx], e, metric ? "SAD" : "SATD");
         end
       end
     end
   end
   share = blocks ? 100.0 * hits / blocks : 0.0;
   $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%% (%s, clip %0d)",
-           hits, blocks, share, job.refine ? (metric ? "SAD decides" : "SATD decides") :
-           "integer search only", clip);
+           hits, blocks, share,
+           job.refine ? (metric ? "SAD decides" : "SATD decides") : "integer search only", clip);
+  $display("accuracy: content seed %0d", seed % 1000);
   if (share < 95.0) tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%", share));
 endtask
+
+// Refinement miss with the MV after each step and the deciding metric and cost at the true MV
+// and at the winner. The half step reaches 3 quarter samples from the integer best and the
+// quarter step 1 from the half-sample winner, which tells us the step that lost the true MV.
+task report_refine_miss(int record, int pu, int gx, int gy, int true_mv_x, int true_mv_y,
+                        entry_fields_t found, string metric_name);
+  int int_x;
+  int int_y;
+  int half_x;
+  int half_y;
+  int unsigned true_metric;
+  int unsigned true_cost;
+  int unsigned found_metric;
+  int unsigned found_cost;
+  string step_lost;
+  string decided;
+
+  if (!tme_model_refine_trace(
+          record, 0, pu, int_x, int_y, half_x, half_y
+      ) || !tme_model_refine_cost(
+          record, 0, pu, true_mv_x, true_mv_y, true_metric, true_cost
+      ) || !tme_model_refine_cost(
+          record, 0, pu, found.mv_x, found.mv_y, found_metric, found_cost
+      )) begin
+    tb_fail($sformatf("the model has no refinement of block (%0d,%0d)", gx, gy));
+    return;
+  end
+  if (found_cost != found.cost) begin
+    tb_fail($sformatf(
+            "block (%0d,%0d) costs %0d at (%0d,%0d) in the model, %0d in the record",
+            gx,
+            gy,
+            found_cost,
+            found.mv_x,
+            found.mv_y,
+            found.cost
+            ));
+  end
+
+  if (magnitude(true_mv_x - int_x) > 3 || magnitude(true_mv_y - int_y) > 3)
+    step_lost = "integer search";
+  else if (magnitude(true_mv_x - half_x) > 1 || magnitude(true_mv_y - half_y) > 1)
+    step_lost = "half step";
+  else step_lost = "quarter step";
+  if (true_cost == found_cost) decided = "tie, tracker order decides";
+  else if (true_cost < found_cost) decided = "true position cheaper but not evaluated";
+  else decided = "no tie";
+
+  $display("accuracy miss: block (%0d,%0d) true (%0d,%0d) integer (%0d,%0d) half (%0d,%0d) %s", gx,
+           gy, true_mv_x, true_mv_y, int_x, int_y, half_x, half_y,
+           $sformatf(
+               "quarter (%0d,%0d), %s %0d cost %0d at the true MV, %0d cost %0d at the winner, %s",
+               found.mv_x, found.mv_y, metric_name, true_metric, true_cost, found_metric,
+               found_cost, {"lost in the ", step_lost, ", ", decided}));
+endtask
+
+function int magnitude(int v);
+  return v < 0 ? -v : v;
+endfunction
 
 // Two 10-bit references with refinement at rising read latency, against the CTU period of
 // 4K60. Two CTU rows of a 3840-wide picture at each latency, and with +bi bi-prediction too.

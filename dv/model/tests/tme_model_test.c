@@ -1777,6 +1777,37 @@ static void fill_quarter(const job_cfg_t *c, int lane, int qx, int qy, uint32_t 
 }
 
 /* Variants 3 to 5 run bi-prediction: SATD without clip, SAD at 10 bits, SATD with a clip */
+/* The refinement trace and cost probe of every refined lane PU agree with the record */
+static void check_refine_probe(int large, int records, int refs) {
+  int pus_lane = large ? 337 : 169;
+  for (int r = 0; r < records; r++)
+    for (int l = 0; l < refs; l++)
+      for (int p = 0; p < pus_lane; p++) {
+        rec_entry_t e = rec_entry(r, lane_beat(large, l, p));
+        int int_x;
+        int int_y;
+        int half_x;
+        int half_y;
+        unsigned metric;
+        unsigned cost;
+        int refined = tme_model_refine_trace(r, l, p, &int_x, &int_y, &half_x, &half_y);
+        CHECK(refined == e.refined, "record %d lane %d PU %d trace refined %d, record %d", r, l, p,
+              refined, e.refined);
+        if (!refined) continue;
+        CHECK(int_x % 4 == 0 && int_y % 4 == 0 && abs(half_x - int_x) <= 2 &&
+                  abs(half_y - int_y) <= 2 && (half_x - int_x) % 2 == 0 &&
+                  (half_y - int_y) % 2 == 0 && abs(e.mv_x - half_x) <= 1 &&
+                  abs(e.mv_y - half_y) <= 1,
+              "record %d lane %d PU %d steps (%d,%d) (%d,%d) (%d,%d)", r, l, p, int_x, int_y,
+              half_x, half_y, e.mv_x, e.mv_y);
+        CHECK(tme_model_refine_cost(r, l, p, e.mv_x, e.mv_y, &metric, &cost) && cost == e.cost,
+              "record %d lane %d PU %d probe cost %u, record %u", r, l, p, cost, e.cost);
+        CHECK(tme_model_refine_cost(r, l, p, half_x, half_y, &metric, &cost) && cost >= e.cost,
+              "record %d lane %d PU %d half-sample winner costs %u, below the final %u", r, l, p,
+              cost, e.cost);
+      }
+}
+
 static void test_refine(void) {
   for (int variant = 0; variant < 6; variant++) {
     int large = variant > 0;
@@ -1812,6 +1843,7 @@ static void test_refine(void) {
     push_job(&c);
     int records = tme_model_run();
     bf_check_job_as(large, &c, records, 1, bi);
+    check_refine_probe(large, records, c.refs);
 
     /* The interior 32x32 PU of Q3 in CTU 1 finds the construction exactly */
     int pus_d = large ? 13 : 5;

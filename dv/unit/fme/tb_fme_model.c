@@ -64,7 +64,7 @@ void tb_fme_mvp(int unit, int x, int y) {
 }
 
 void tb_fme_refine(int cx, int cy, int lambda) {
-  tme_refine_lane(&build, &job, &src_plane, &ref_plane, cx, cy, lambda, pred, entry);
+  tme_refine_lane(&build, &job, &src_plane, &ref_plane, cx, cy, lambda, pred, entry, NULL);
 }
 
 /* Final-prediction blocks of a CTU in stream order. Fields of block b: 0 to 63 the 14-bit
