@@ -16,6 +16,10 @@ dropped=(
   top_refine_accuracy
   top_refine_accuracy_large
   top_refine_accuracy_sad_large
+  top_refine_accuracy_2
+  top_refine_accuracy_large_2
+  top_refine_accuracy_sad_2
+  top_refine_accuracy_sad_large_2
 )
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
