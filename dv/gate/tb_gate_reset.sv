@@ -72,19 +72,8 @@ module tb_gate_reset;
   } controls_t;
 
   controls_t   controls;
-  controls_t   checked;
   int unsigned failures = 0;
   int unsigned checks = 0;
-
-  // WLAST and TLAST count only with their VALID, so they are checked for known values only
-  // with +last
-  initial begin
-    checked = '1;
-    if (!$test$plusargs("last")) begin
-      checked.wlast = 1'b0;
-      checked.tlast = 1'b0;
-    end
-  end
 
   assign controls = '{
           pready: apb_rsp.pready,
@@ -107,8 +96,7 @@ module tb_gate_reset;
 
   task automatic check_known(string phase);
     checks++;
-    if ($isunknown(controls & checked))
-      fail($sformatf("%s: control outputs not known: %p", phase, controls));
+    if ($isunknown(controls)) fail($sformatf("%s: control outputs not known: %p", phase, controls));
   endtask
 
   // No port offers or accepts a transfer in reset, and the interrupt is low
