@@ -1,0 +1,112 @@
+// tme_fme with its job held from the job start, as tme_regs holds it
+module tme_fv_fme_dut
+  import tme_pkg::*;
+  import tme_fme_pkg::*;
+#(
+    parameter  bit          Large = 1'b0,
+    localparam tme_cfg_t    Cfg   = Large ? TmeCfgLarge : TmeCfgSmall,
+    localparam int unsigned Slots = Cfg.FmeRate / 64,
+    localparam int unsigned Bits  = Cfg.SampleBits
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  job_t                                              job_i,
+    input  logic                                              job_start_i,
+    input  logic                                              abort_i,
+    input  logic                                              tok_valid_i,
+    output logic                                              tok_ready_o,
+    input  ctu_token_t                                        tok_i,
+    input  search_info_t                                      info_i,
+    input  logic                                              mark_valid_i,
+    input  mark_t                                             mark_i,
+    input  pu_result_t                                        up_res_i,
+    output logic         [Slots-1:0]                          ref_rd_en_o,
+    input  logic         [Slots-1:0]                          ref_rd_gnt_i,
+    input  logic         [Slots-1:0][PatchSide-1:0][Bits-1:0] ref_rd_data_i,
+    output logic         [Slots-1:0]                          src_rd_en_o,
+    input  logic         [Slots-1:0]                          src_rd_gnt_i,
+    input  logic         [Slots-1:0][BlockSide-1:0][Bits-1:0] src_rd_data_i,
+    output logic                                              out_valid_o,
+    input  logic                                              out_ready_i,
+    input  logic                                              res_release_i,
+    output logic                                              bi_valid_o,
+    input  logic                                              bi_ready_i,
+    output job_t                                              job_o
+);
+
+  job_t job_q;
+  job_t job;
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) job_q <= job_i;
+  end
+
+  assign job   = job_start_i ? job_i : job_q;
+  assign job_o = job;
+
+  logic         [PuIndexBits-1:0]       up_addr;
+  logic                                 up_release;
+  logic signed  [      Slots-1:0][13:0] ref_rd_x;
+  logic signed  [      Slots-1:0][13:0] ref_rd_y;
+  logic         [      Slots-1:0][ 5:0] src_rd_x;
+  logic         [      Slots-1:0][ 5:0] src_rd_y;
+  ctu_token_t                           out_tok;
+  search_info_t                         out_info;
+  pu_result_t                           res;
+  bi_block_t    [      Slots-1:0]       bi;
+  logic         [ LambdaBits-1:0]       bi_lambda;
+  logic         [            5:0]       ctu_y;
+  logic                                 src_buffer;
+  logic                                 idle;
+
+  tme_fme #(
+      .Cfg (Cfg),
+      .Lane(0)
+  ) u_fme (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_i        (job),
+      .job_start_i  (job_start_i),
+      .abort_i      (abort_i),
+      .tok_valid_i  (tok_valid_i),
+      .tok_ready_o  (tok_ready_o),
+      .tok_i        (tok_i),
+      .info_i       (info_i),
+      .mark_valid_i (mark_valid_i),
+      .mark_i       (mark_i),
+      .up_addr_o    (up_addr),
+      .up_res_i     (up_res_i),
+      .up_release_o (up_release),
+      .ref_rd_en_o  (ref_rd_en_o),
+      .ref_rd_gnt_i (ref_rd_gnt_i),
+      .ref_rd_x_o   (ref_rd_x),
+      .ref_rd_y_o   (ref_rd_y),
+      .ref_rd_data_i(ref_rd_data_i),
+      .src_rd_en_o  (src_rd_en_o),
+      .src_rd_gnt_i (src_rd_gnt_i),
+      .src_rd_x_o   (src_rd_x),
+      .src_rd_y_o   (src_rd_y),
+      .src_rd_data_i(src_rd_data_i),
+      .out_valid_o  (out_valid_o),
+      .out_ready_i  (out_ready_i),
+      .out_tok_o    (out_tok),
+      .out_info_o   (out_info),
+      .res_addr_i   ('0),
+      .res_o        (res),
+      .res_release_i(res_release_i),
+      .bi_valid_o   (bi_valid_o),
+      .bi_ready_i   (bi_ready_i),
+      .bi_o         (bi),
+      .bi_lambda_o  (bi_lambda),
+      .ctu_y_o      (ctu_y),
+      .src_buffer_o (src_buffer),
+      .idle_o       (idle)
+  );
+
+  logic unused;
+  assign unused = ^{
+    up_addr, up_release, ref_rd_x, ref_rd_y, src_rd_x, src_rd_y, out_tok, out_info, res, bi,
+    bi_lambda, ctu_y, src_buffer, idle
+  };
+
+endmodule
