@@ -7,7 +7,8 @@ module tme_fv_seq
     parameter int unsigned Range     = 4,
     parameter int unsigned Drain     = 4,
     parameter int unsigned Latency   = 8,
-    parameter int unsigned Overhead  = 40
+    parameter int unsigned Overhead  = 40,
+    parameter bit          Fixed     = 1'b0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -120,8 +121,23 @@ module tme_fv_seq
     end
   end
 
+  // With Fixed the job starts in the first cycle after reset and the CTU is fetched and taken in
+  // the next, so that only the content is left to the prover
+  logic [1:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_q <= '0;
+    else if (cycle_q != 2'd2) cycle_q <= cycle_q + 1'b1;
+  end
+
   always_comb begin
     if (!started_q) assume (!rst_ni);
+    if (Fixed) begin
+      if (started_q) assume (rst_ni);
+      assume (job_start_i == (rst_ni && cycle_q == 2'd0));
+      assume (fetch_valid_i == (rst_ni && cycle_q != 2'd0 && !taken_q));
+      assume (start_ready_i && done_ready_i && !abort_i);
+    end
     if (rst_ni) begin
       assume (cmd_ready_i && end_ready_i);
       if (taken_q) assume (!job_start_i && !abort_i && !fetch_valid_i);
