@@ -2,18 +2,16 @@
 # the cycle its job's flags give, with every read granted at once and tme_bi always ready. The
 # wrapper starts one job right after reset and hands over one CTU, and leaves the job's fields,
 # the CTU, the integer results and every RAM's read data to the prover. The copy task proves the
-# small build's copy-only CTU offered 173 cycles after its take, to a depth past that offer. The
-# refine task is bounded to 150 cycles, far short of the offer at 9,414, so it only shows that no
-# CTU is offered early: each frame holds about 9,500 variables of free table data, and at that
-# rate bmc3 needed about five minutes for its first 270 frames.
+# small build's copy-only CTU offered 173 cycles after its take, to a depth past that offer. A
+# refining CTU is offered only after 9,414 cycles, out of reach of bmc: each frame holds about
+# 9,500 variables of free table data, and bmc3 needed about five minutes for its first 270
+# frames. The simulator tests that bind the same check cover refining CTUs instead.
 [tasks]
 copy
-refine
 
 [options]
 mode bmc
 copy: depth 180
-refine: depth 150
 
 [engines]
 abc bmc3
@@ -35,7 +33,6 @@ setundef -undriven -anyseq
 
 [file flags.f]
 copy: -G Refine=0 -G CopyCycles=173
-refine: -G Refine=1 -G RefineCycles=9414
 
 [files]
 rtl ../rtl
