@@ -304,6 +304,9 @@ package tme_pkg;
   localparam int unsigned RdStreams = 4;
   localparam int unsigned RdMaxBeats = 16;
 
+  // Tag bit of a stream 0 read that fetches the QP byte rather than source rows
+  localparam int unsigned QpTagBit = 15;
+
   // Read engine request and returned beat
   typedef struct packed {
     logic [AxiAddrBits-1:0] addr;

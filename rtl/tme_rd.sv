@@ -46,8 +46,6 @@ module tme_rd
   localparam int unsigned FrontCountBits = $clog2(FrontDepth + 1);
   localparam int unsigned TrackCountBits = $clog2(Limit + 1);
   localparam logic [3:0] ArCache = 4'b0011;
-  // tme_win sets this tag bit on QP map reads, which share ID 0 with the source
-  localparam int unsigned QpTagBit = 15;
   localparam int unsigned SlotBits = $clog2(Limit);
   localparam int unsigned AddrSlotBits = StreamBits + SlotBits;
 

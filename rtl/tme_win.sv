@@ -60,7 +60,6 @@ module tme_win
   localparam int unsigned SrcReaders = Lanes * FmeSlots;
   localparam int unsigned StreamSource = 0;
   localparam int unsigned StreamField = 3;
-  localparam int unsigned QpFlag = 15;
 
   logic running_q;
   logic stop;
@@ -473,7 +472,7 @@ module tme_win
   logic source_beat;
   logic [Lanes-1:0] strip_beat;
 
-  assign source_beat = beat_valid_q[StreamSource] && !beat_q.tag[QpFlag];
+  assign source_beat = beat_valid_q[StreamSource] && !beat_q.tag[QpTagBit];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) strip_beat[lane] = beat_valid_q[1+lane];

@@ -38,8 +38,7 @@ module tme_win_fetch
   localparam int unsigned BusLog = $clog2(BusBytes);
   localparam int unsigned EntryBytes = 16;
 
-  // Tags of stream 0: bit 15 marks the QP beat, bit 0 the buffer
-  localparam int unsigned QpFlag = 15;
+  // Tags of stream 0: QpTagBit marks the QP beat, bit 0 the buffer
 
   typedef enum logic [1:0] {
     SrcIdle,
@@ -161,7 +160,7 @@ module tme_win_fetch
     if (src_state_q == SrcQp) begin
       src_o.addr = {qp_addr[AxiAddrBits-1:BusLog], BusLog'(0)};
       src_o.beats = 5'd1;
-      src_o.tag[QpFlag] = 1'b1;
+      src_o.tag[QpTagBit] = 1'b1;
       src_o.tag[BusLog:1] = qp_addr[BusLog-1:0];
       src_o.tag[0] = src_buffer_q;
     end else begin

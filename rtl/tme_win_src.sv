@@ -61,7 +61,6 @@ module tme_win_src
   localparam int unsigned EntryBits = 128;
   localparam int unsigned EntriesPerBeat = Cfg.AxiDataBits / EntryBits;
   localparam int unsigned MaxQp = 51;
-  localparam int unsigned QpFlag = 15;
 
   typedef logic [CtuSize-1:0][Cfg.SampleBits-1:0] row_t;
 
@@ -76,7 +75,7 @@ module tme_win_src
   assign beat_buffer = beat_i.tag[0];
   assign beat_row = beat_i.tag[6:1];
   assign beat_last_row = beat_i.tag[7];
-  assign beat_qp = beat_i.tag[QpFlag];
+  assign beat_qp = beat_i.tag[QpTagBit];
   assign beat_field_row = beat_i.tag[2:1];
   assign beat_field_last = beat_i.tag[3];
 
