@@ -33,6 +33,9 @@ module tme_fme_load
     input  logic       [PhaseBits-1:0] phase_i,
     output logic                       busy_o,
 
+    output logic                                  ref_next_en_o,
+    output logic signed [         13:0]           ref_next_x_o,
+    output logic signed [         13:0]           ref_next_y_o,
     output logic                                  ref_rd_en_o,
     input  logic                                  ref_rd_gnt_i,
     output logic signed [         13:0]           ref_rd_x_o,
@@ -276,6 +279,59 @@ module tme_fme_load
   assign ref_rd_x_o = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, desc_q.x})) +
       14'(mv_q.x) - 14'(PatchMargin);
   assign ref_rd_y_o = 14'(span_start_q) + 14'(ref_row);
+
+  // Next reference read, presented a cycle ahead so that the window can look up its slots and
+  // bank. The shared phase counts every cycle. The rows that follow a grant and a refusal are both
+  // picked from registers, and the grant only chooses between them.
+  function automatic logic [4:0] pick_row(logic [PatchSide-1:0] done, logic [3:0] last,
+                                          logic [3:0] offset);
+    logic [4:0] pick;
+    pick = '0;
+    for (int row = PatchSide - 1; row >= 0; row--) begin
+      if ((4'(row) & 4'(RefBanks - 1)) == offset && !done[row] && 4'(row) <= last) begin
+        pick = {1'b1, 4'(row)};
+      end
+    end
+    return pick;
+  endfunction
+
+  logic [3:0] next_owned;
+  logic [3:0] stay_offset;
+  logic [3:0] fresh_offset;
+  logic [4:0] granted_pick;
+  logic [4:0] refused_pick;
+  logic [4:0] fresh_pick;
+  logic fresh;
+  logic fresh_live;
+  logic signed [13:0] fresh_x;
+
+  assign next_owned = ref_owned + 4'd1;
+  assign stay_offset = (next_owned - ref_first) & 4'(RefBanks - 1);
+  assign fresh_offset = (next_owned - (4'(span_start) + 4'(Above))) & 4'(RefBanks - 1);
+  assign granted_pick = pick_row(ref_done_q | (PatchSide'(1) << ref_row), span_last_q, stay_offset);
+  assign refused_pick = pick_row(ref_done_q, span_last_q, stay_offset);
+  assign fresh_pick = pick_row('0, span_last, fresh_offset);
+  assign fresh = state_q == LoadFirst || complete;
+  assign fresh_live = ahead_q.valid &&
+      ((state_q == LoadFirst) ? region_q < regions : next_region < regions);
+  assign fresh_x = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, ahead_q.x})) +
+      14'(ahead_mv_q.x) - 14'(PatchMargin);
+
+  always_comb begin
+    logic [4:0] pick;
+    if (fresh) begin
+      pick = fresh_pick;
+      ref_next_en_o = fresh_live && pick[4];
+      ref_next_x_o = fresh_x;
+      ref_next_y_o = 14'(span_start) + 14'(pick[3:0]);
+    end else begin
+      pick = ref_go ? granted_pick : refused_pick;
+      ref_next_en_o = reading && pick[4];
+      ref_next_x_o = ref_rd_x_o;
+      ref_next_y_o = 14'(span_start_q) + 14'(pick[3:0]);
+    end
+    if (clear_i) ref_next_en_o = 1'b0;
+  end
   assign src_rd_x_o = desc_q.x;
   assign src_rd_y_o = desc_q.y + 6'(src_row);
 
@@ -325,6 +381,16 @@ module tme_fme_load
 
   logic unused;
   assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q.y};
+
+  a_next_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_rd_en_o == $past(
+      ref_next_en_o
+  ) && (ref_rd_en_o -> ref_rd_x_o == $past(
+      ref_next_x_o
+  ) && ref_rd_y_o == $past(
+      ref_next_y_o
+  )))
+  else $error("tme_fme_load: reference read other than the one presented");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)

@@ -105,6 +105,9 @@ module tme_top
   logic         [               Lanes-1:0]                                  fme_idle;
   logic         [               Lanes-1:0][            5:0]                 fme_ctu_y;
   logic         [               Lanes-1:0]                                  fme_src_buffer;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_next_en;
+  logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_next_x;
+  logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_next_y;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_ref_en;
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_ref_x;
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_ref_y;
@@ -231,6 +234,9 @@ module tme_top
       .search_done_i   (search_done),
       .refine_done_i   (refine_done),
       .window_done_i   (window_done),
+      .fme_next_en_i   (fme_next_en),
+      .fme_next_x_i    (fme_next_x),
+      .fme_next_y_i    (fme_next_y),
       .fme_ref_en_i    (fme_ref_en),
       .fme_ref_x_i     (fme_ref_x),
       .fme_ref_y_i     (fme_ref_y),
@@ -422,6 +428,9 @@ module tme_top
         .up_addr_o    (up_addr[lane]),
         .up_res_i     (up_res),
         .up_release_o (up_release[lane]),
+        .ref_next_en_o(fme_next_en[lane]),
+        .ref_next_x_o (fme_next_x[lane]),
+        .ref_next_y_o (fme_next_y[lane]),
         .ref_rd_en_o  (fme_ref_en[lane]),
         .ref_rd_gnt_i (fme_ref_gnt[lane]),
         .ref_rd_x_o   (fme_ref_x[lane]),

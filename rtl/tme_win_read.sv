@@ -1,9 +1,10 @@
 // Refinement reads of one lane's full-precision ring
 //
-// Each requester asks for 16 samples of one picture row. We clamp the position into the picture
-// and the stored rows, find the one or two ring slots that hold those columns and the bank of
-// the row, and grant the requesters in fixed order as long as that bank of their slots is free
-// this cycle, because every bank is a one-port RAM. The samples leave a cycle after the grant.
+// Each requester presents its next read a cycle ahead. We look up the one or two slots that hold
+// its 16 columns, the bank and row of its picture row and its edge masks, and register them as a
+// claim on the banks of those slots, so the grant only compares registered claims in fixed order.
+// A cycle after the grant each requester takes its left and right strip words, shifts the 128
+// samples down to 16 by the column offset and replaces the samples past a picture edge.
 module tme_win_read
   import tme_pkg::*;
 #(
@@ -11,7 +12,6 @@ module tme_win_read
     parameter int unsigned Requesters = 1,
     localparam int unsigned Slots = Cfg.FullSlots,
     localparam int unsigned Bits = Cfg.SampleBits,
-    localparam int unsigned RowBits = $clog2(full_rows(Cfg)),
     localparam int unsigned Banks = Cfg.FmeRate / 64,
     localparam int unsigned BankRowBits = $clog2((full_rows(Cfg) + Banks - 1) / Banks),
     localparam int unsigned Samples = 16
@@ -30,6 +30,9 @@ module tme_win_read
     output logic [Slots-1:0][Banks-1:0][BankRowBits-1:0]           ram_row_o,
     input  logic [Slots-1:0][Banks-1:0][  StripCols-1:0][Bits-1:0] ram_data_i,
 
+    input  logic        [Requesters-1:0]                        next_en_i,
+    input  logic signed [Requesters-1:0][       13:0]           next_x_i,
+    input  logic signed [Requesters-1:0][       13:0]           next_y_i,
     input  logic        [Requesters-1:0]                        en_i,
     input  logic signed [Requesters-1:0][       13:0]           x_i,
     input  logic signed [Requesters-1:0][       13:0]           y_i,
@@ -39,130 +42,237 @@ module tme_win_read
 
   localparam int unsigned Above = Cfg.RangeY + FmeMarginLeft;
   localparam int unsigned Rows = full_rows(Cfg);
+  localparam int unsigned RowBits = $clog2(Rows);
   localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned ColumnBits = $clog2(StripCols);
+  localparam int unsigned WindowCols = 2 * StripCols;
 
-  function automatic logic [12:0] clamp(logic signed [14:0] v, logic signed [14:0] low,
-                                        logic signed [14:0] high);
-    return (v < low) ? 13'(low) : (v > high) ? 13'(high) : 13'(v);
-  endfunction
+  typedef logic [Slots-1:0][Banks-1:0] claim_t;
+  typedef logic [StripCols-1:0][Bits-1:0] word_t;
 
-  // Strip of a column, clamped into the picture
-  function automatic logic [5:0] strip_of(logic signed [14:0] x);
-    return 6'(clamp(x, 15'sd0, $signed({2'b00, width_i}) - 15'sd1) >> 6);
-  endfunction
-
-  // Rows of the CTU row's strips that hold picture samples
+  // Picture bounds. The job and the CTU row hold while a lane refines, so they are registered.
+  logic signed [14:0] last_column_q;
+  logic [6:0] last_strip_q;
+  logic [ColumnBits-1:0] edge_column_q;
+  logic signed [14:0] top_q;
+  logic signed [14:0] first_row_q;
+  logic signed [14:0] last_row_q;
   logic signed [14:0] top;
-  logic signed [14:0] first;
-  logic signed [14:0] last;
+  logic signed [14:0] picture_last;
 
   assign top = $signed({3'd0, ctu_y_i, 6'd0}) - 15'(Above);
-  assign first = (top < 0) ? 15'sd0 : top;
-  assign last = (top + 15'(Rows - 1) > $signed(
-      {2'b00, height_i}
-  ) - 15'sd1) ? $signed(
-      {2'b00, height_i}
-  ) - 15'sd1 : top + 15'(Rows - 1);
+  assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
 
-  // Lookup and grants
-  logic [Requesters-1:0][Slots-1:0] first_slot;
-  logic [Requesters-1:0][Slots-1:0] second_slot;
-  logic [Requesters-1:0][RowBits-1:0] row;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_column_q <= '0;
+      last_strip_q <= '0;
+      edge_column_q <= '0;
+      top_q <= '0;
+      first_row_q <= '0;
+      last_row_q <= '0;
+    end else begin
+      last_column_q <= $signed({2'b00, width_i}) - 15'sd1;
+      last_strip_q <= 7'((width_i - 13'd1) >> ColumnBits);
+      edge_column_q <= ColumnBits'(width_i - 13'd1);
+      top_q <= top;
+      first_row_q <= (top < 0) ? 15'sd0 : top;
+      last_row_q <= (top + 15'(Rows - 1) > picture_last) ? picture_last : top + 15'(Rows - 1);
+    end
+  end
+
+  function automatic logic [5:0] clamp_strip(logic signed [8:0] strip, logic [6:0] last);
+    return
+        6'((strip < 0) ? 9'sd0 : (strip > $signed({2'b00, last})) ? $signed({2'b00, last}) : strip);
+  endfunction
+
+  // Lookup of the next reads
+  logic [Requesters-1:0][Slots-1:0] left_slot;
+  logic [Requesters-1:0][Slots-1:0] right_slot;
   logic [Requesters-1:0][Banks-1:0] bank;
-  logic [Requesters-1:0][5:0] first_strip;
+  logic [Requesters-1:0][BankRowBits-1:0] bank_row;
+  logic [Requesters-1:0][Samples-1:0] left_edge;
+  logic [Requesters-1:0][Samples-1:0] right_edge;
 
   always_comb begin
-    logic [Slots-1:0][Banks-1:0] claimed;
+    for (int req = 0; req < Requesters; req++) begin
+      logic signed [14:0] x;
+      logic signed [14:0] room;
+      logic signed [14:0] row;
+      logic [5:0] left;
+      logic [5:0] right;
+      logic [RowBits-1:0] ring_row;
+
+      x = 15'($signed(next_x_i[req]));
+      left = clamp_strip(9'(x >>> ColumnBits), last_strip_q);
+      right = clamp_strip(9'((x + $signed(15'(Samples - 1))) >>> ColumnBits), last_strip_q);
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic here;
+        here = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i;
+        left_slot[req][slot] = here && slot_strip_i[slot] == left;
+        right_slot[req][slot] = here && slot_strip_i[slot] == right;
+      end
+
+      row = 15'($signed(next_y_i[req]));
+      row = (row < first_row_q) ? first_row_q : (row > last_row_q) ? last_row_q : row;
+      ring_row = RowBits'(row - top_q);
+      for (int b = 0; b < Banks; b++) begin
+        bank[req][b] = (ring_row & RowBits'(Banks - 1)) == RowBits'(b);
+      end
+      bank_row[req] = BankRowBits'(ring_row >> BankBits);
+
+      room = last_column_q - x;
+      for (int sample = 0; sample < Samples; sample ++) begin
+        left_edge[req][sample]  = x < -$signed(15'(sample));
+        right_edge[req][sample] = room < $signed(15'(sample));
+      end
+    end
+  end
+
+  logic [Requesters-1:0] en_q;
+  logic [Requesters-1:0] found_q;
+  claim_t [Requesters-1:0] claim_q;
+  claim_t [Requesters-1:0] left_q;
+  claim_t [Requesters-1:0] right_q;
+  logic [Requesters-1:0][BankRowBits-1:0] bank_row_q;
+  logic [Requesters-1:0][ColumnBits-1:0] offset_q;
+  logic [Requesters-1:0][Samples-1:0] left_edge_q;
+  logic [Requesters-1:0][Samples-1:0] right_edge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q <= '0;
+      found_q <= '0;
+      claim_q <= '0;
+    end else begin
+      for (int req = 0; req < Requesters; req++) begin
+        en_q[req] <= next_en_i[req];
+        found_q[req] <= |left_slot[req] && |right_slot[req];
+        for (int slot = 0; slot < Slots; slot++) begin
+          claim_q[req][slot] <= (left_slot[req][slot] || right_slot[req][slot]) ? bank[req] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int req = 0; req < Requesters; req++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        left_q[req][slot]  <= left_slot[req][slot] ? bank[req] : '0;
+        right_q[req][slot] <= right_slot[req][slot] ? bank[req] : '0;
+      end
+      bank_row_q[req] <= bank_row[req];
+      offset_q[req] <= ColumnBits'(next_x_i[req]);
+      left_edge_q[req] <= left_edge[req];
+      right_edge_q[req] <= right_edge[req];
+    end
+  end
+
+  // Grants in fixed order on the registered claims
+  always_comb begin
+    claim_t claimed;
     claimed   = '0;
     ram_en_o  = '0;
     ram_row_o = '0;
     for (int req = 0; req < Requesters; req++) begin
-      logic [5:0] left;
-      logic [5:0] right;
-      logic [12:0] picture_row;
-      logic [Slots-1:0] slots;
-      logic blocked;
-      left = strip_of(15'($signed(x_i[req])));
-      right = strip_of(15'($signed(x_i[req])) + 15'(Samples - 1));
-      picture_row = clamp(15'($signed(y_i[req])), first, last);
-      row[req] = RowBits'($signed({2'b00, picture_row}) - top);
-      first_strip[req] = left;
-      for (int b = 0; b < Banks; b++) begin
-        bank[req][b] = (row[req] & RowBits'(Banks - 1)) == RowBits'(b);
-      end
+      gnt_o[req] = en_q[req] && found_q[req] && (claimed & claim_q[req]) == '0;
+      if (gnt_o[req]) claimed |= claim_q[req];
       for (int slot = 0; slot < Slots; slot++) begin
-        first_slot[req][slot] = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i &&
-            slot_strip_i[slot] == left;
-        second_slot[req][slot] = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i &&
-            slot_strip_i[slot] == right;
-      end
-      slots   = first_slot[req] | second_slot[req];
-      blocked = 1'b0;
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (slots[slot] && (claimed[slot] & bank[req]) != '0) blocked = 1'b1;
-      end
-      gnt_o[req] = en_i[req] && !blocked;
-      if (gnt_o[req]) begin
-        for (int slot = 0; slot < Slots; slot++) begin
-          if (slots[slot]) begin
-            claimed[slot] |= bank[req];
-            for (int b = 0; b < Banks; b++) begin
-              if (bank[req][b]) begin
-                ram_en_o[slot][b]  = 1'b1;
-                ram_row_o[slot][b] = BankRowBits'(row[req] >> BankBits);
-              end
-            end
+        for (int b = 0; b < Banks; b++) begin
+          if (gnt_o[req] && claim_q[req][slot][b]) begin
+            ram_en_o[slot][b]  = 1'b1;
+            ram_row_o[slot][b] = ram_row_o[slot][b] | bank_row_q[req];
           end
         end
       end
     end
   end
 
-  // Column and slot of every sample, worked out at the grant so that a cycle later the RAM data
-  // only passes the sample multiplexers
-  logic [Requesters-1:0][Samples-1:0][5:0] column_q;
-  logic [Requesters-1:0][Samples-1:0][Slots-1:0] from_q;
-  logic [Requesters-1:0][Banks-1:0] bank_q;
+  // What the granted reads need when their words leave the RAMs
+  claim_t [Requesters-1:0] take_left_q;
+  claim_t [Requesters-1:0] take_right_q;
+  logic [Requesters-1:0][ColumnBits-1:0] shift_q;
+  logic [Requesters-1:0][Samples-1:0] left_pad_q;
+  logic [Requesters-1:0][Samples-1:0] right_pad_q;
 
   always_ff @(posedge clk_i) begin
     for (int req = 0; req < Requesters; req++) begin
       if (gnt_o[req]) begin
-        bank_q[req] <= bank[req];
-        for (int sample = 0; sample < Samples; sample++) begin
-          logic [11:0] column;
-          column = 12'(clamp(15'($signed(x_i[req])) + 15'(sample), 15'sd0,
-                             $signed({2'b00, width_i}) - 15'sd1));
-          column_q[req][sample] <= column[5:0];
-          from_q[req][sample] <= (column[11:6] == first_strip[req]) ? first_slot[req] :
-              second_slot[req];
-        end
+        take_left_q[req] <= left_q[req];
+        take_right_q[req] <= right_q[req];
+        shift_q[req] <= offset_q[req];
+        left_pad_q[req] <= left_edge_q[req];
+        right_pad_q[req] <= right_edge_q[req];
       end
     end
   end
 
+  // Strip words, funnel shift and edge samples
   always_comb begin
     for (int req = 0; req < Requesters; req++) begin
-      for (int sample = 0; sample < Samples; sample++) begin
-        data_o[req][sample] = '0;
-        for (int slot = 0; slot < Slots; slot++) begin
-          for (int b = 0; b < Banks; b++) begin
-            if (from_q[req][sample][slot] && bank_q[req][b])
-              data_o[req][sample] = ram_data_i[slot][b][column_q[req][sample]];
-          end
+      word_t left_word;
+      word_t right_word;
+      logic [WindowCols-1:0][Bits-1:0] window;
+      logic [Bits-1:0] left_sample;
+      logic [Bits-1:0] right_sample;
+
+      left_word  = '0;
+      right_word = '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int b = 0; b < Banks; b++) begin
+          left_word = left_word |
+              ({$bits(word_t) {take_left_q[req][slot][b]}} & ram_data_i[slot][b]);
+          right_word = right_word |
+              ({$bits(word_t) {take_right_q[req][slot][b]}} & ram_data_i[slot][b]);
         end
+      end
+
+      window = {right_word, left_word};
+      for (int level = ColumnBits - 1; level >= 0; level--) begin
+        if (shift_q[req][level]) window = window >> ((1 << level) * Bits);
+      end
+
+      left_sample  = left_word[0];
+      right_sample = right_word[edge_column_q];
+      for (int sample = 0; sample < Samples; sample ++) begin
+        data_o[req][sample] = left_pad_q[req][sample] ? left_sample :
+            right_pad_q[req][sample] ? right_sample : window[sample];
       end
     end
   end
 
   // Checks
+  a_bounds_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_en_i != '0 |-> $stable(
+      width_i
+  ) && $stable(
+      height_i
+  ) && $stable(
+      ctu_y_i
+  ))
+  else $error("tme_win_read: picture size or CTU row changed under a read");
+
   for (genvar req = 0; req < Requesters; req++) begin : g_check
-    a_found :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) en_i[req] |-> $onehot(
-        first_slot[req]
-    ) && $onehot(
-        second_slot[req]
-    ))
-    else $error("tme_win_read: requester %0d reads a strip that is not in the ring", req);
+    a_presented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     en_i[req] == en_q[req] &&
+                     (en_i[req] -> x_i[req] == $past(
+        next_x_i[req]
+    ) && y_i[req] == $past(
+        next_y_i[req]
+    )))
+    else $error("tme_win_read: requester %0d reads other than it presented", req);
+
+    a_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(bank[req]))
+    else $error("tme_win_read: requester %0d has no single bank", req);
+
+    for (genvar other = 0; other < req; other++) begin : g_pair
+      a_claims_apart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       gnt_o[req] && gnt_o[other] |-> (claim_q[req] & claim_q[other]) == '0)
+      else $error("tme_win_read: requesters %0d and %0d granted on one bank", other, req);
+    end
   end
 
 endmodule

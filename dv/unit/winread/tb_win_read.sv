@@ -1,0 +1,393 @@
+// Unit testbench of tme_win_read against a direct model of the ring, the lookup and the grant
+module tb_win_read #(
+    parameter bit Large = 1'b0
+);
+  import tme_pkg::*;
+
+  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam int Slots = Cfg.FullSlots;
+  localparam int Bits = Cfg.SampleBits;
+  localparam int Banks = Cfg.FmeRate / 64;
+  localparam int Requesters = Banks;
+  localparam int Rows = full_rows(Cfg);
+  localparam int BankRows = (Rows + Banks - 1) / Banks;
+  localparam int BankRowBits = $clog2(BankRows);
+  localparam int Above = Cfg.RangeY + FmeMarginLeft;
+  localparam int Samples = 16;
+  localparam int HalfPeriod = 5;
+  localparam int PhaseCycles = 3000;
+  localparam int DrainCycles = 8;
+  localparam int MaxReports = 20;
+
+  typedef enum int {
+    PhaseMixed,
+    PhaseEdges,
+    PhaseConflicts,
+    PhaseLanding,
+    PhaseCount
+  } phase_e;
+
+  // DUT ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [12:0] width = 13'd200;
+  logic [12:0] height = 13'd150;
+  logic [5:0] ctu_y = 6'd1;
+  logic [Slots-1:0] slot_ready = '0;
+  logic [Slots-1:0][5:0] slot_strip = '0;
+  logic [Slots-1:0][5:0] slot_ctu_y = '0;
+  logic [Slots-1:0][Banks-1:0] ram_en;
+  logic [Slots-1:0][Banks-1:0][BankRowBits-1:0] ram_row;
+  logic [Slots-1:0][Banks-1:0][StripCols-1:0][Bits-1:0] ram_data;
+  logic [Requesters-1:0] next_en;
+  logic signed [Requesters-1:0][13:0] next_x;
+  logic signed [Requesters-1:0][13:0] next_y;
+  logic [Requesters-1:0] en = '0;
+  logic signed [Requesters-1:0][13:0] x = '0;
+  logic signed [Requesters-1:0][13:0] y = '0;
+  logic [Requesters-1:0] gnt;
+  logic [Requesters-1:0][Samples-1:0][Bits-1:0] data;
+
+  tme_win_read #(
+      .Cfg       (Cfg),
+      .Requesters(Requesters)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .width_i     (width),
+      .height_i    (height),
+      .ctu_y_i     (ctu_y),
+      .slot_ready_i(slot_ready),
+      .slot_strip_i(slot_strip),
+      .slot_ctu_y_i(slot_ctu_y),
+      .ram_en_o    (ram_en),
+      .ram_row_o   (ram_row),
+      .ram_data_i  (ram_data),
+      .next_en_i   (next_en),
+      .next_x_i    (next_x),
+      .next_y_i    (next_y),
+      .en_i        (en),
+      .x_i         (x),
+      .y_i         (y),
+      .gnt_o       (gnt),
+      .data_o      (data)
+  );
+
+  always #(HalfPeriod) clk = ~clk;
+
+  int errors = 0;
+  longint cycle = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MaxReports) $display("ERROR: cycle %0d: %s", cycle, what);
+  endtask
+
+  // Picture content, and what a ring row holds past the picture's right edge
+  function automatic logic [Bits-1:0] sample_at(int row, int column);
+    int unsigned mixed;
+    mixed = (row * 7919 + column * 104729 + 12345) * 2654435761;
+    return Bits'(mixed >> 13);
+  endfunction
+
+  function automatic logic [Bits-1:0] junk_at(int slot, int row, int column);
+    int unsigned mixed;
+    mixed = (slot * 31 + row * 131 + column * 7 + 777) * 2246822519;
+    return Bits'(mixed >> 11);
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic int ring_top();
+    return int'(ctu_y) * 64 - Above;
+  endfunction
+
+  function automatic int first_row();
+    return (ring_top() < 0) ? 0 : ring_top();
+  endfunction
+
+  function automatic int last_row();
+    return (ring_top() + Rows - 1 > int'(height) - 1) ? int'(height) - 1 : ring_top() + Rows - 1;
+  endfunction
+
+  // Ring RAMs, one cycle from the read to its data
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (ram_en[slot][b]) begin
+          int ring_row;
+          int picture_row;
+          ring_row = int'(ram_row[slot][b]) * Banks + b;
+          picture_row = int'(slot_ctu_y[slot]) * 64 - Above + ring_row;
+          if (rst_n && !slot_ready[slot])
+            fail($sformatf("read of slot %0d that is not ready", slot));
+          for (int column = 0; column < StripCols; column++) begin
+            int picture_column;
+            picture_column = int'(slot_strip[slot]) * StripCols + column;
+            ram_data[slot][b][column] <= (slot_ctu_y[slot] == ctu_y &&
+                                          picture_column < int'(width) &&
+                                          picture_row >= first_row() &&
+                                          picture_row <= last_row()) ?
+                sample_at(
+                picture_row, picture_column
+            ) : junk_at(
+                slot, ring_row, column
+            );
+          end
+        end else begin
+          ram_data[slot][b] <= 'x;
+        end
+      end
+    end
+  end
+
+  // Slots of the ring: the strips of the CTU row in a shuffled order, and one slot of another
+  // CTU row that holds the same strip number as slot 0
+  int strips;
+  int slot_of_strip[64];
+  int late_slot;
+
+  task automatic fill_ring();
+    int order[Slots];
+    strips = (int'(width) + StripCols - 1) / StripCols;
+    for (int slot = 0; slot < Slots; slot++) order[slot] = slot;
+    for (int slot = Slots - 1; slot > 0; slot--) begin
+      int other;
+      int keep;
+      other = $urandom_range(slot);
+      keep = order[slot];
+      order[slot] = order[other];
+      order[other] = keep;
+    end
+    slot_ready = '0;
+    for (int strip = 0; strip < strips; strip++) begin
+      slot_of_strip[strip] = order[strip];
+      slot_strip[order[strip]] = 6'(strip);
+      slot_ctu_y[order[strip]] = ctu_y;
+      slot_ready[order[strip]] = 1'b1;
+    end
+    if (strips < Slots) begin
+      slot_strip[order[strips]] = 6'd0;
+      slot_ctu_y[order[strips]] = ctu_y + 6'd1;
+      slot_ready[order[strips]] = 1'b1;
+    end
+  endtask
+
+  // Requesters. Each holds a drawn read and presents it as its next one, or presents its current
+  // read again when that read is refused.
+  phase_e phase = PhaseMixed;
+  logic drawing = 1'b0;
+  logic [Requesters-1:0] draw_en = '0;
+  logic signed [Requesters-1:0][13:0] draw_x = '0;
+  logic signed [Requesters-1:0][13:0] draw_y = '0;
+  int shared_x;
+  int shared_y;
+
+  task automatic draw(int req);
+    int low_x;
+    int high_x;
+    draw_en[req] <= drawing && $urandom_range(9) != 0;
+    case (phase)
+      PhaseEdges: begin
+        if ($urandom_range(1) != 0) draw_x[req] <= 14'($urandom_range(40) - 30);
+        else draw_x[req] <= 14'(int'(width) - 20 + $urandom_range(40));
+        draw_y[req] <= 14'(ring_top() - 4 + $urandom_range(Rows + 8));
+      end
+      PhaseConflicts: begin
+        draw_x[req] <= 14'(shared_x + $urandom_range(60));
+        draw_y[req] <= 14'(shared_y + $urandom_range(1) * Banks);
+      end
+      default: begin
+        low_x  = -20;
+        high_x = int'(width) + 4;
+        draw_x[req] <= 14'(low_x + $urandom_range(high_x - low_x));
+        draw_y[req] <= 14'(ring_top() - 4 + $urandom_range(Rows + 8));
+      end
+    endcase
+  endtask
+
+  always_comb begin
+    for (int req = 0; req < Requesters; req++) begin
+      if (en[req] && !gnt[req]) begin
+        next_en[req] = 1'b1;
+        next_x[req]  = x[req];
+        next_y[req]  = y[req];
+      end else begin
+        next_en[req] = draw_en[req];
+        next_x[req]  = draw_x[req];
+        next_y[req]  = draw_y[req];
+      end
+    end
+  end
+
+  // Model of the lookup and the grant: a read is granted when both strips it spans sit in ready
+  // slots a cycle ahead and no requester before it took one of those slots in the same bank
+  logic [Requesters-1:0] model_found = '0;
+  logic [Requesters-1:0][Slots-1:0] model_slots = '0;
+  int model_bank[Requesters];
+
+  function automatic int find_slot(int strip);
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_ready[slot] && slot_ctu_y[slot] == ctu_y && int'(slot_strip[slot]) == strip) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  logic [Requesters-1:0] model_gnt;
+
+  always_comb begin
+    logic [Banks-1:0][Slots-1:0] taken;
+    taken = '0;
+    for (int req = 0; req < Requesters; req++) begin
+      model_gnt[req] = en[req] && model_found[req] &&
+          (taken[model_bank[req]] & model_slots[req]) == '0;
+      if (model_gnt[req]) taken[model_bank[req]] |= model_slots[req];
+    end
+  end
+
+  // Expected samples of the granted reads
+  logic [Requesters-1:0] check_q = '0;
+  int check_x[Requesters];
+  int check_y[Requesters];
+
+  // Tallies of the cases that each run must reach
+  int reads = 0;
+  int two_strips = 0;
+  int left_edges = 0;
+  int right_edges = 0;
+  int clamped_rows = 0;
+  int conflicts = 0;
+  int not_ready = 0;
+  int back_to_back = 0;
+  logic [Requesters-1:0] granted_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      // Data of last cycle's grants
+      for (int req = 0; req < Requesters; req++) begin
+        if (check_q[req]) begin
+          int row;
+          row = clamp(check_y[req], first_row(), last_row());
+          for (int sample = 0; sample < Samples; sample ++) begin
+            logic [Bits-1:0] expected;
+            expected = sample_at(row, clamp(check_x[req] + sample, 0, int'(width) - 1));
+            if (data[req][sample] !== expected) begin
+              fail($sformatf(
+                   "requester %0d read (%0d, %0d) sample %0d: expected %0h seen %0h",
+                   req,
+                   check_x[req],
+                   check_y[req],
+                   sample,
+                   expected,
+                   data[req][sample]
+                   ));
+            end
+          end
+        end
+      end
+
+      // Grants against the model
+      for (int req = 0; req < Requesters; req++) begin
+        if (gnt[req] !== model_gnt[req]) begin
+          fail($sformatf("requester %0d grant %b, model %b", req, gnt[req], model_gnt[req]));
+        end
+        check_q[req] <= en[req] && gnt[req];
+        check_x[req] <= int'($signed(x[req]));
+        check_y[req] <= int'($signed(y[req]));
+        if (en[req] && gnt[req]) begin
+          reads++;
+          if ((int'($signed(x[req])) >>> 6) != ((int'($signed(x[req])) + Samples - 1) >>> 6))
+            two_strips++;
+          if (int'($signed(x[req])) < 0) left_edges++;
+          if (int'($signed(x[req])) + Samples > int'(width)) right_edges++;
+          if (int'($signed(y[req])) < first_row() || int'($signed(y[req])) > last_row())
+            clamped_rows++;
+          if (granted_q[req]) back_to_back++;
+        end
+        if (en[req] && !gnt[req] && model_found[req]) conflicts++;
+        if (en[req] && !model_found[req]) not_ready++;
+      end
+      granted_q <= en & gnt;
+
+      // Lookup of the next reads, and the next reads themselves
+      for (int req = 0; req < Requesters; req++) begin
+        int left;
+        int right;
+        int first_slot;
+        int second_slot;
+        int row;
+        left = clamp(int'($signed(next_x[req])) >>> 6, 0, (int'(width) - 1) >>> 6);
+        right = clamp((int'($signed(next_x[req])) + Samples - 1) >>> 6, 0, (int'(width) - 1) >>> 6);
+        first_slot = find_slot(left);
+        second_slot = find_slot(right);
+        row = clamp(int'($signed(next_y[req])), first_row(), last_row()) - ring_top();
+        model_found[req] <= first_slot >= 0 && second_slot >= 0;
+        model_slots[req] <= '0;
+        if (first_slot >= 0) model_slots[req][first_slot] <= 1'b1;
+        if (second_slot >= 0) model_slots[req][second_slot] <= 1'b1;
+        model_bank[req] <= row % Banks;
+
+        en[req] <= next_en[req];
+        x[req] <= next_x[req];
+        y[req] <= next_y[req];
+        if (!(en[req] && !gnt[req])) draw(req);
+      end
+    end
+  end
+
+  // Phases, each after a drain with the picture and the ring set up anew
+  task automatic run_phase(phase_e which, int picture_width, int picture_height, int row);
+    drawing <= 1'b0;
+    repeat (DrainCycles) @(posedge clk);
+    draw_en <= '0;
+    repeat (2) @(posedge clk);
+    width  <= 13'(picture_width);
+    height <= 13'(picture_height);
+    ctu_y  <= 6'(row);
+    repeat (2) @(posedge clk);
+    phase = which;
+    fill_ring();
+    shared_x = $urandom_range(int'(width) - 1);
+    shared_y = ring_top() + 8 + $urandom_range(Rows - 20);
+    if (which == PhaseLanding) slot_ready[slot_of_strip[0]] = 1'b0;
+    late_slot = slot_of_strip[0];
+    drawing <= 1'b1;
+    for (int step = 0; step < PhaseCycles; step++) begin
+      @(posedge clk);
+      if (which == PhaseLanding && step == PhaseCycles / 3) slot_ready[late_slot] <= 1'b1;
+    end
+  endtask
+
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    run_phase(PhaseMixed, 200, 150, 1);
+    run_phase(PhaseEdges, 200, 150, 1);
+    run_phase(PhaseMixed, 128, 100, 0);
+    run_phase(PhaseEdges, 70, 300, 2);
+    run_phase(PhaseConflicts, 250, 400, 3);
+    run_phase(PhaseLanding, 300, 260, 2);
+    drawing <= 1'b0;
+    repeat (DrainCycles) @(posedge clk);
+
+    $display("reads %0d, over two strips %0d, left edge %0d, right edge %0d, clamped rows %0d",
+             reads, two_strips, left_edges, right_edges, clamped_rows);
+    $display("refused for a bank %0d, for a slot not ready %0d, back-to-back grants %0d",
+             conflicts, not_ready, back_to_back);
+    if (two_strips == 0 || left_edges == 0 || right_edges == 0 || clamped_rows == 0 ||
+        not_ready == 0 || back_to_back == 0 || (Requesters > 1 && conflicts == 0)) begin
+      fail("a case of the test plan was not reached");
+    end
+    if (errors == 0) $display("TEST tb_win_read PASSED");
+    else $error("TEST tb_win_read FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
