@@ -192,4 +192,28 @@ module tme_win_lane
   logic unused_beat;
   assign unused_beat = ^{beat_i.beat[4:2], beat_i.tag};
 
+  // Checks
+  a_grant_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_gnt_o & ~ref_en_i) == '0)
+  else $error("tme_win_lane: refinement grant without a read");
+
+  // The loaders own different banks in every cycle and read only landed strips, so no read of
+  // theirs waits
+  a_read_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_gnt_o == ref_en_i)
+  else $error("tme_win_lane: refinement read %b refused (%b granted)", ref_en_i, ref_gnt_o);
+
+  a_idle_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   !enable_i |-> !req_valid_o && !alloc)
+  else $error("tme_win_lane: strip request on a disabled lane");
+
+  a_beat_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> 32'(h_slot) < Cfg.HSlots)
+  else $error("tme_win_lane: beat of H slot %0d past the ring", h_slot);
+
+  a_read_for_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en != '0 |-> ref_gnt_o != '0)
+  else $error("tme_win_lane: ring read without a grant");
+
 endmodule
