@@ -45,6 +45,7 @@ module tme_hv_hring
 
   localparam int unsigned Slots = Cfg.HSlots;
   localparam int unsigned Banks = 3;
+  localparam int unsigned BankEntries = 2 ** $clog2(Banks);
   localparam int unsigned BankDepth = h_rows(Cfg) / Banks;
   localparam int unsigned AddrBits = $clog2(BankDepth);
   localparam int unsigned ThirdScale = 171;
@@ -112,7 +113,8 @@ module tme_hv_hring
   logic [1:0] bank_b;
   logic [Banks-1:0] want;
   logic [Banks-1:0][AddrBits-1:0] read_addr;
-  strip_row_t [Slots-1:0][Banks-1:0] bank_data;
+  // The read selects a bank by a 2-bit index, so the entry past the last bank reads zeros
+  strip_row_t [Slots-1:0][BankEntries-1:0] bank_data;
 
   assign bank_a = row_bank(rd_row_a_i);
   assign bank_b = row_bank(rd_row_b_i);
@@ -148,6 +150,10 @@ module tme_hv_hring
         slot_addr_q <= row_addr(wr_row_i);
         slot_data_q <= wr_data_i;
       end
+    end
+
+    for (genvar bank = Banks; bank < BankEntries; bank++) begin : g_pad
+      assign bank_data[slot][bank] = '0;
     end
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
@@ -270,6 +276,11 @@ module tme_hv_hring
       Cfg
   )))
   else $error("tme_hv_hring: row past the strip");
+
+  a_bank_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_valid_i |-> 32'(bank_a) < Banks && (!rd_two_i || 32'(bank_b) < Banks))
+  else $error("tme_hv_hring: bank past the last one");
 
   a_rows_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

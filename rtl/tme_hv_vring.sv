@@ -46,6 +46,7 @@ module tme_hv_vring
 
   localparam int unsigned Slots = Cfg.VSlots;
   localparam int unsigned ColBanks = 3;
+  localparam int unsigned ColEntries = 2 ** $clog2(ColBanks);
   localparam int unsigned BlockBanks = 3;
   localparam int unsigned Blocks = h_rows(Cfg) / Dim;
   localparam int unsigned ThirdBits = $clog2((StripCols + ColBanks - 1) / ColBanks);
@@ -144,7 +145,8 @@ module tme_hv_vring
     end
   end
 
-  word_t [Slots-1:0][ColBanks-1:0][BlockBanks-1:0] bank_data;
+  // The read selects a column bank by a 2-bit index, so the entry past the last bank reads zeros
+  word_t [Slots-1:0][ColEntries-1:0][BlockBanks-1:0] bank_data;
 
   // Each slot registers its own copy of the two columns, their addresses and the bank enables,
   // so the column pair that leaves the array does not fan out to every macro of the ring in its
@@ -180,6 +182,10 @@ module tme_hv_vring
           end
         end
       end
+    end
+
+    for (genvar col = ColBanks; col < ColEntries; col++) begin : g_pad
+      assign bank_data[slot][col] = '0;
     end
 
     for (genvar col = 0; col < ColBanks; col++) begin : g_col
@@ -295,6 +301,12 @@ module tme_hv_vring
   a_column_b_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && rd_two_i |-> $onehot(hit_b))
   else $error("tme_hv_vring: column %0d of CTU row %0d not held once", rd_col_b_i, rd_ctu_y_i);
+
+  a_column_bank_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_valid_i |-> 32'(col_bank_a) < ColBanks &&
+                   (!rd_two_i || 32'(col_bank_b) < ColBanks))
+  else $error("tme_hv_vring: column bank past the last one");
 
   a_read_block_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> 32'(rd_block_i) < Blocks)
