@@ -2,10 +2,10 @@
 // temporal entries of each CTU. Source rows are padded at the right picture
 // edge as they land, and the rows below the picture are filled with the last
 // one afterwards. A buffer is ready once its source, QP and field are in.
-// Rows are interleaved over one-port banks, one bank per reader rounded up to a
-// power of two, and the refinement readers are granted in fixed order as long
-// as the bank of their row is free. The writer only fills a buffer that is not
-// read, so the two buffers stay apart and a bank never sees both.
+// Rows are interleaved over two-port banks, one bank per reader rounded up to a
+// power of two, and both buffers share each bank. The refinement readers are
+// granted in fixed order on the read port as long as the bank of their row is
+// free, and the writer only fills the buffer that is not read.
 module tme_win_src
   import tme_pkg::*;
 #(
@@ -97,6 +97,7 @@ module tme_win_src
 
   logic row_write;
   logic row_write_q;
+  logic [Buffers-1:0] fill_go;
   logic row_buffer_q;
   logic [5:0] row_number_q;
   logic row_last_q;
@@ -131,7 +132,7 @@ module tme_win_src
             fill_q[buffer] <= 1'b1;
             fill_row_q[buffer] <= row_number_q + 1'b1;
           end
-        end else if (fill_q[buffer]) begin
+        end else if (fill_go[buffer]) begin
           fill_row_q[buffer] <= fill_row_q[buffer] + 1'b1;
           if (fill_row_q[buffer] == 6'd63) begin
             fill_q[buffer]   <= 1'b0;
@@ -280,51 +281,71 @@ module tme_win_src
     end
   end
 
-  // Banks
-  row_t [Buffers-1:0][Banks-1:0] bank_data;
+  // Write ports. A landing row always takes its bank, and a bottom fill waits while a row or the
+  // fill of the other buffer writes the same bank.
+  localparam int unsigned BankEntries = 2 ** BankSelBits;
+
+  logic [Banks-1:0] bank_write;
+  logic [Banks-1:0][BankAddrBits:0] write_addr;
+  row_t [Banks-1:0] write_data;
+
+  always_comb begin
+    bank_write = '0;
+    write_addr = '0;
+    write_data = '0;
+    fill_go = '0;
+    if (row_write_q) begin
+      bank_write[row_bank(row_number_q)] = 1'b1;
+      write_addr[row_bank(row_number_q)] = {row_buffer_q, row_addr(row_number_q)};
+      write_data[row_bank(row_number_q)] = padded;
+    end
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      if (fill_q[buffer] && !bank_write[row_bank(fill_row_q[buffer])]) begin
+        fill_go[buffer] = 1'b1;
+        bank_write[row_bank(fill_row_q[buffer])] = 1'b1;
+        write_addr[row_bank(fill_row_q[buffer])] = {1'(buffer), row_addr(fill_row_q[buffer])};
+        write_data[row_bank(fill_row_q[buffer])] = fill_data_q[buffer];
+      end
+    end
+  end
+
+  // Banks, each holding its rows of both buffers. Past the last bank the read index selects zeros.
+  row_t [BankEntries-1:0] bank_data;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    tme_ram_1r1w #(
+        .Depth(Buffers * BankRows),
+        .Width(CtuSize * Cfg.SampleBits)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (bank_write[bank]),
+        .wr_addr_i(write_addr[bank]),
+        .wr_data_i(write_data[bank]),
+        .rd_en_i  (read_bank[bank]),
+        .rd_addr_i({rd_buffer_i, read_addr[bank]}),
+        .rd_data_o(bank_data[bank])
+    );
+
+    a_buffers_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     bank_write[bank] && read_bank[bank] |-> write_addr[bank][BankAddrBits] != rd_buffer_i)
+    else $error("tme_win_src: writer and reader meet on buffer %0d bank %0d", rd_buffer_i, bank);
+  end
+
+  for (genvar bank = Banks; bank < BankEntries; bank++) begin : g_pad
+    assign bank_data[bank] = '0;
+  end
 
   for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
-    logic write;
-    logic [5:0] write_row;
-
-    assign write = (row_write_q && row_buffer_q == 1'(buffer)) || fill_q[buffer];
-    assign write_row = fill_q[buffer] ? fill_row_q[buffer] : row_number_q;
-
-    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-      logic bank_write;
-      logic bank_read;
-
-      assign bank_write = write && row_bank(write_row) == BankSelBits'(bank);
-      assign bank_read  = read_bank[bank] && rd_buffer_i == 1'(buffer);
-
-      tme_ram_sp #(
-          .Depth(BankRows),
-          .Width(CtuSize * Cfg.SampleBits)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .en_i   (bank_write || bank_read),
-          .we_i   (bank_write),
-          .addr_i (bank_write ? row_addr(write_row) : read_addr[bank]),
-          .wdata_i(fill_q[buffer] ? fill_data_q[buffer] : padded),
-          .rdata_o(bank_data[buffer][bank])
-      );
-
-      a_no_meeting :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !(bank_write && bank_read))
-      else $error("tme_win_src: writer and reader meet on buffer %0d bank %0d", buffer, bank);
-    end
-
     a_one_writer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(row_write_q && row_buffer_q == 1'(buffer) && fill_q[buffer]))
     else $error("tme_win_src: row write during the bottom fill of buffer %0d", buffer);
   end
 
-  logic rd_buffer_q;
   logic [Readers-1:0][BankSelBits-1:0] rd_bank_q;
 
   always_ff @(posedge clk_i) begin
-    if (rd_en_i != '0) rd_buffer_q <= rd_buffer_i;
     for (int reader = 0; reader < Readers; reader++) begin
       if (rd_gnt_o[reader]) rd_bank_q[reader] <= row_bank(rd_row_i[reader]);
     end
@@ -332,7 +353,7 @@ module tme_win_src
 
   always_comb begin
     for (int reader = 0; reader < Readers; reader++) begin
-      rd_data_o[reader] = bank_data[rd_buffer_q][rd_bank_q[reader]];
+      rd_data_o[reader] = bank_data[rd_bank_q[reader]];
     end
   end
 
