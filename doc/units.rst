@@ -134,12 +134,37 @@ land while the record of CTU n-1 is still being sent.
 Refinement reads the full-precision rings and the source buffers through ports
 that grant a request when its RAM bank is free that cycle. Every strip slot of
 a ring has Cfg.FmeRate / 64 one-port banks (four in the large build, one in the
-small one), and ring row r is placed in bank r modulo that count. Each source
-buffer has one one-port bank per refinement reader, rounded up to a power of two
-(eight in the large build, one in the small one), and source row r is placed in
-bank r modulo that count. The writer
-of a strip or of a source buffer never meets a reader, because refinement only
-reads slots that have landed and buffers whose source is in.
+small one), and ring row r is placed in bank r modulo that count.
+
+A reference requester presents each read a cycle before it makes it
+(``fme_next_*``). In that cycle we look up the slots that hold the strips of its
+first and last column, the bank and bank row of its clamped picture row, and
+which of its 16 samples lie past the left or right picture edge, and register
+all of it. In the cycle of the read the grant only compares these registered
+claims on the slot banks, and the RAMs take their enables and rows from the
+same registers. A cycle later the granted requester takes the words of its two
+strips (the same strip twice when its 16 columns fit in one), shifts the 128
+samples down by the column of its first sample within the strip, and replaces
+every sample past a picture edge with the edge sample. For example, a read at
+x = -3 in a 200-wide picture takes strip 0 twice and shifts by 61, and samples
+0 to 2 take column 0. A read at x = 190 takes strips 2 and 3, shifts by 62, and
+samples 10 to 15 take column 199. The size of this path grows with the log of
+the strip width, plus one AND-OR select of two strip words per requester.
+
+A read whose strips have not both landed a cycle ahead is refused and must be
+presented again. In the block this never happens, because the loaders start
+only on landed strips and own different banks in every cycle, and tme_win_lane
+asserts that every read is granted in its own cycle.
+
+Each source bank has a read port and a write port and holds its rows of both
+buffers. There is one bank per refinement reader, rounded up to a power of two
+(eight in the large build, one in the small one). Source row r of buffer b is
+placed in bank r modulo that count, at entry b x 64 / count + r / count. A
+landing row always takes the write port of its bank, and the bottom fill of a
+buffer waits a cycle when a landing row or the other buffer's fill writes the
+same bank. The writer of a strip or of a source buffer never meets a reader,
+because refinement only reads slots that have landed and buffers whose source
+is in.
 
 .. list-table::
    :header-rows: 1
@@ -163,15 +188,21 @@ reads slots that have landed and buffers whose source is in.
    * - search_done_i, refine_done_i, window_done_i
      - in
      - Release pulses, one per CTU in order
+   * - fme_next_en_i[lane][slot], fme_next_x_i, fme_next_y_i
+     - in
+     - The reference request that the slot will make in the next cycle
    * - fme_ref_en_i[lane][slot], fme_ref_x_i, fme_ref_y_i, fme_ctu_y_i[lane]
      - in
      - 16 reference samples from picture position (x, y) for the CTU row of
        fme_ctu_y_i. The position is clamped into the picture and into the
-       rows the ring holds
+       rows the ring holds. The request must be the one presented on
+       ``fme_next_*`` in the cycle before, and the picture size and CTU row
+       must hold while requests are presented
    * - fme_ref_gnt_o, fme_ref_data_o
      - out
      - Grant in the cycle of the request, in slot order among requests whose
-       bank is free in their ring slots. Samples a cycle after the grant
+       strips had landed a cycle earlier and whose bank is free in their ring
+       slots. Samples a cycle after the grant
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
@@ -614,6 +645,9 @@ Ports
      - 16 reference samples from picture position (x, y), a cycle after the
        grant. Positions outside the picture read the nearest edge sample.
        A request that is not granted may be replaced by another row
+   * - ref_next_en_o[S], ref_next_x_o, ref_next_y_o
+     - out
+     - The reference request of the next cycle, given this cycle's grants
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
      - 8 source samples of the CTU from (x, y), a cycle after the grant
