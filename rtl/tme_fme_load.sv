@@ -280,6 +280,9 @@ module tme_fme_load
       14'(mv_q.x) - 14'(PatchMargin);
   assign ref_rd_y_o = 14'(span_start_q) + 14'(ref_row);
 
+  assign src_rd_x_o = desc_q.x;
+  assign src_rd_y_o = desc_q.y + 6'(src_row);
+
   // Next reference read, presented a cycle ahead so that the window can look up its slots and
   // bank. The shared phase counts every cycle. The rows that follow a grant and a refusal are both
   // picked from registers, and the grant only chooses between them.
@@ -332,8 +335,6 @@ module tme_fme_load
     end
     if (clear_i) ref_next_en_o = 1'b0;
   end
-  assign src_rd_x_o = desc_q.x;
-  assign src_rd_y_o = desc_q.y + 6'(src_row);
 
   // Rows land a cycle after their grant, and the patch is written once its last row is in
   logic ref_valid_q;
