@@ -1,8 +1,8 @@
 // Refinement reads of one lane's full-precision ring
 //
 // Each requester presents its next read a cycle ahead. We look up the one or two slots that hold
-// its 16 columns, the bank and row of its picture row and its edge masks, and register them as a
-// claim on the banks of those slots, so the grant only compares registered claims in fixed order.
+// its 16 columns, the bank and row of its picture row, its edge masks and whether a requester
+// before it claims the same bank of a shared slot, so the grant is only an AND of registers.
 // A cycle after the grant each requester takes its left and right strip words, shifts the 128
 // samples down to 16 by the column offset and replaces the samples past a picture edge.
 module tme_win_read
@@ -51,33 +51,45 @@ module tme_win_read
   typedef logic [StripCols-1:0][Bits-1:0] word_t;
 
   // Picture bounds. The job and the CTU row hold while a lane refines, so they are registered.
-  logic signed [14:0] last_column_q;
+  logic signed [Samples-1:0][14:0] edge_limit_q;
   logic [6:0] last_strip_q;
   logic [ColumnBits-1:0] edge_column_q;
   logic signed [14:0] top_q;
   logic signed [14:0] first_row_q;
   logic signed [14:0] last_row_q;
+  logic [RowBits-1:0] first_bank_q;
+  logic [RowBits-1:0] last_bank_q;
   logic signed [14:0] top;
+  logic signed [14:0] first_row;
+  logic signed [14:0] last_row;
   logic signed [14:0] picture_last;
 
   assign top = $signed({3'd0, ctu_y_i, 6'd0}) - 15'(Above);
   assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
+  assign first_row = (top < 0) ? 15'sd0 : top;
+  assign last_row = (top + 15'(Rows - 1) > picture_last) ? picture_last : top + 15'(Rows - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_column_q <= '0;
+      edge_limit_q <= '0;
       last_strip_q <= '0;
       edge_column_q <= '0;
       top_q <= '0;
       first_row_q <= '0;
       last_row_q <= '0;
+      first_bank_q <= '0;
+      last_bank_q <= '0;
     end else begin
-      last_column_q <= $signed({2'b00, width_i}) - 15'sd1;
+      for (int sample = 0; sample < Samples; sample ++) begin
+        edge_limit_q[sample] <= $signed({2'b00, width_i}) - 15'sd1 - $signed(15'(sample));
+      end
       last_strip_q <= 7'((width_i - 13'd1) >> ColumnBits);
       edge_column_q <= ColumnBits'(width_i - 13'd1);
       top_q <= top;
-      first_row_q <= (top < 0) ? 15'sd0 : top;
-      last_row_q <= (top + 15'(Rows - 1) > picture_last) ? picture_last : top + 15'(Rows - 1);
+      first_row_q <= first_row;
+      last_row_q <= last_row;
+      first_bank_q <= RowBits'(first_row - top) & RowBits'(Banks - 1);
+      last_bank_q <= RowBits'(last_row - top) & RowBits'(Banks - 1);
     end
   end
 
@@ -86,51 +98,76 @@ module tme_win_read
         6'((strip < 0) ? 9'sd0 : (strip > $signed({2'b00, last})) ? $signed({2'b00, last}) : strip);
   endfunction
 
-  // Lookup of the next reads
+  // Lookup of the next reads. A read is blocked when a requester before it asks for the same bank
+  // of a shared strip, whether or not that requester is granted itself, so the grant needs no
+  // chain through the requesters.
   logic [Requesters-1:0][Slots-1:0] left_slot;
   logic [Requesters-1:0][Slots-1:0] right_slot;
+  logic [Requesters-1:0][5:0] left_strip;
+  logic [Requesters-1:0][5:0] right_strip;
+  logic [Requesters-1:0][RowBits-1:0] bank_index;
   logic [Requesters-1:0][Banks-1:0] bank;
   logic [Requesters-1:0][BankRowBits-1:0] bank_row;
   logic [Requesters-1:0][Samples-1:0] left_edge;
   logic [Requesters-1:0][Samples-1:0] right_edge;
+  logic [Requesters-1:0] found;
+  logic [Requesters-1:0] blocked;
 
   always_comb begin
     for (int req = 0; req < Requesters; req++) begin
       logic signed [14:0] x;
-      logic signed [14:0] room;
+      logic signed [14:0] y;
+      logic signed [8:0] left_raw;
+      logic signed [8:0] right_raw;
       logic signed [14:0] row;
-      logic [5:0] left;
-      logic [5:0] right;
-      logic [RowBits-1:0] ring_row;
+      logic below;
+      logic beyond;
 
       x = 15'($signed(next_x_i[req]));
-      left = clamp_strip(9'(x >>> ColumnBits), last_strip_q);
-      right = clamp_strip(9'((x + $signed(15'(Samples - 1))) >>> ColumnBits), last_strip_q);
+      left_raw = 9'(x >>> ColumnBits);
+      right_raw = left_raw + ((x[ColumnBits-1:0] > ColumnBits'(StripCols - Samples)) ? 9'sd1 : 9'sd0);
+      left_strip[req] = clamp_strip(left_raw, last_strip_q);
+      right_strip[req] = clamp_strip(right_raw, last_strip_q);
       for (int slot = 0; slot < Slots; slot++) begin
         logic here;
         here = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i;
-        left_slot[req][slot] = here && slot_strip_i[slot] == left;
-        right_slot[req][slot] = here && slot_strip_i[slot] == right;
+        left_slot[req][slot] = here && slot_strip_i[slot] == left_strip[req];
+        right_slot[req][slot] = here && slot_strip_i[slot] == right_strip[req];
       end
+      found[req] = |left_slot[req] && |right_slot[req];
 
-      row = 15'($signed(next_y_i[req]));
-      row = (row < first_row_q) ? first_row_q : (row > last_row_q) ? last_row_q : row;
-      ring_row = RowBits'(row - top_q);
+      y = 15'($signed(next_y_i[req]));
+      below = y < first_row_q;
+      beyond = y > last_row_q;
+      row = below ? first_row_q : beyond ? last_row_q : y;
+      bank_index[req] = below ? first_bank_q : beyond ? last_bank_q :
+          RowBits'(y - top_q) & RowBits'(Banks - 1);
       for (int b = 0; b < Banks; b++) begin
-        bank[req][b] = (ring_row & RowBits'(Banks - 1)) == RowBits'(b);
+        bank[req][b] = bank_index[req] == RowBits'(b);
       end
-      bank_row[req] = BankRowBits'(ring_row >> BankBits);
+      bank_row[req] = BankRowBits'(RowBits'(row - top_q) >> BankBits);
 
-      room = last_column_q - x;
       for (int sample = 0; sample < Samples; sample ++) begin
         left_edge[req][sample]  = x < -$signed(15'(sample));
-        right_edge[req][sample] = room < $signed(15'(sample));
+        right_edge[req][sample] = x > $signed(edge_limit_q[sample]);
+      end
+    end
+
+    for (int req = 0; req < Requesters; req++) begin
+      blocked[req] = 1'b0;
+      for (int other = 0; other < req; other++) begin
+        if (next_en_i[other] && found[other] && bank_index[other] == bank_index[req] &&
+            (left_strip[other] == left_strip[req] || left_strip[other] == right_strip[req] ||
+             right_strip[other] == left_strip[req] || right_strip[other] == right_strip[req])) begin
+          blocked[req] = 1'b1;
+        end
       end
     end
   end
 
   logic [Requesters-1:0] en_q;
   logic [Requesters-1:0] found_q;
+  logic [Requesters-1:0] blocked_q;
   claim_t [Requesters-1:0] claim_q;
   claim_t [Requesters-1:0] left_q;
   claim_t [Requesters-1:0] right_q;
@@ -143,11 +180,13 @@ module tme_win_read
     if (!rst_ni) begin
       en_q <= '0;
       found_q <= '0;
+      blocked_q <= '0;
       claim_q <= '0;
     end else begin
       for (int req = 0; req < Requesters; req++) begin
         en_q[req] <= next_en_i[req];
-        found_q[req] <= |left_slot[req] && |right_slot[req];
+        found_q[req] <= found[req];
+        blocked_q[req] <= blocked[req];
         for (int slot = 0; slot < Slots; slot++) begin
           claim_q[req][slot] <= (left_slot[req][slot] || right_slot[req][slot]) ? bank[req] : '0;
         end
@@ -168,15 +207,13 @@ module tme_win_read
     end
   end
 
-  // Grants in fixed order on the registered claims
+  // Grants and RAM reads
+  assign gnt_o = en_q & found_q & ~blocked_q;
+
   always_comb begin
-    claim_t claimed;
-    claimed   = '0;
     ram_en_o  = '0;
     ram_row_o = '0;
     for (int req = 0; req < Requesters; req++) begin
-      gnt_o[req] = en_q[req] && found_q[req] && (claimed & claim_q[req]) == '0;
-      if (gnt_o[req]) claimed |= claim_q[req];
       for (int slot = 0; slot < Slots; slot++) begin
         for (int b = 0; b < Banks; b++) begin
           if (gnt_o[req] && claim_q[req][slot][b]) begin

@@ -222,8 +222,9 @@ module tb_win_read #(
     end
   end
 
-  // Model of the lookup and the grant: a read is granted when both strips it spans sit in ready
-  // slots a cycle ahead and no requester before it took one of those slots in the same bank
+  // Model of the lookup and the grant: a read is granted when both strips it spans sat in ready
+  // slots a cycle ahead and no requester before it asks for one of those slots in the same bank
+  // with both of its own strips found
   logic [Requesters-1:0] model_found = '0;
   logic [Requesters-1:0][Slots-1:0] model_slots = '0;
   int model_bank[Requesters];
@@ -245,7 +246,7 @@ module tb_win_read #(
     for (int req = 0; req < Requesters; req++) begin
       model_gnt[req] = en[req] && model_found[req] &&
           (taken[model_bank[req]] & model_slots[req]) == '0;
-      if (model_gnt[req]) taken[model_bank[req]] |= model_slots[req];
+      if (en[req] && model_found[req]) taken[model_bank[req]] |= model_slots[req];
     end
   end
 
