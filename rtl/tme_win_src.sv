@@ -269,14 +269,23 @@ module tme_win_src
   logic [Banks-1:0] read_bank;
   logic [Banks-1:0][BankAddrBits-1:0] read_addr;
 
+  // A reader is granted when no reader before it asks for its bank. This equals the grant in
+  // fixed order, since a reader refused for a bank leaves that bank to an earlier reader of it.
   always_comb begin
     read_bank = '0;
     read_addr = '0;
     for (int reader = 0; reader < Readers; reader++) begin
-      rd_gnt_o[reader] = rd_en_i[reader] && !read_bank[row_bank(rd_row_i[reader])];
+      rd_gnt_o[reader] = rd_en_i[reader];
+      for (int other = 0; other < reader; other++) begin
+        if (rd_en_i[other] && row_bank(rd_row_i[other]) == row_bank(rd_row_i[reader])) begin
+          rd_gnt_o[reader] = 1'b0;
+        end
+      end
+    end
+    for (int reader = 0; reader < Readers; reader++) begin
       if (rd_gnt_o[reader]) begin
         read_bank[row_bank(rd_row_i[reader])] = 1'b1;
-        read_addr[row_bank(rd_row_i[reader])] = row_addr(rd_row_i[reader]);
+        read_addr[row_bank(rd_row_i[reader])] |= row_addr(rd_row_i[reader]);
       end
     end
   end
