@@ -137,19 +137,24 @@ a ring has Cfg.FmeRate / 64 one-port banks (four in the large build, one in the
 small one), and ring row r is placed in bank r modulo that count.
 
 A reference requester presents each read a cycle before it makes it
-(``fme_next_*``). In that cycle we look up the slots that hold the strips of its
-first and last column, the bank and bank row of its clamped picture row, and
-which of its 16 samples lie past the left or right picture edge, and register
-all of it. In the cycle of the read the grant only compares these registered
-claims on the slot banks, and the RAMs take their enables and rows from the
-same registers. A cycle later the granted requester takes the words of its two
-strips (the same strip twice when its 16 columns fit in one), shifts the 128
-samples down by the column of its first sample within the strip, and replaces
-every sample past a picture edge with the edge sample. For example, a read at
-x = -3 in a 200-wide picture takes strip 0 twice and shifts by 61, and samples
-0 to 2 take column 0. A read at x = 190 takes strips 2 and 3, shifts by 62, and
-samples 10 to 15 take column 199. The size of this path grows with the log of
-the strip width, plus one AND-OR select of two strip words per requester.
+(``fme_next_*``). In that cycle we look up the slots that hold the strips of
+its first and last column, the bank and bank row of its clamped picture row,
+and which of its 16 samples lie past the left or right picture edge, and
+register all of it. A read is refused when a requester of a lower slot, with
+both of its strips landed, asks in the same cycle for the same bank of a strip
+that the two share, whether or not that requester is granted itself. We work
+this out with the lookup too, so in the cycle of the read the grant is an AND
+of registers and the RAMs take their enables and rows from the registered
+claims.
+
+A cycle later the granted requester takes the words of its two strips (the same
+strip twice when its 16 columns fit in one), shifts the 128 samples down by the
+column of its first sample within the strip, and replaces every sample past a
+picture edge with the edge sample. For example, a read at x = -3 in a 200-wide
+picture takes strip 0 twice and shifts by 61, and samples 0 to 2 take column 0.
+A read at x = 190 takes strips 2 and 3, shifts by 62, and samples 10 to 15 take
+column 199. The size of this path grows with the log of the strip width, plus
+one AND-OR select of two strip words per requester.
 
 A read whose strips have not both landed a cycle ahead is refused and must be
 presented again. In the block this never happens, because the loaders start
@@ -200,9 +205,9 @@ is in.
        must hold while requests are presented
    * - fme_ref_gnt_o, fme_ref_data_o
      - out
-     - Grant in the cycle of the request, in slot order among requests whose
-       strips had landed a cycle earlier and whose bank is free in their ring
-       slots. Samples a cycle after the grant
+     - Grant in the cycle of the request, when its strips had landed a cycle
+       earlier and no request of a lower slot whose strips had landed asks for
+       the same bank of a shared strip. Samples a cycle after the grant
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
