@@ -60,6 +60,12 @@ module tb_win_hv #(
   logic [Lanes-1:0] hv_valid;
   hv_beat_t hv_beat;
   logic search_done = 1'b0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] src_en = '0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] src_x = '0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] src_y = '0;
+  logic src_buffer = 1'b0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] src_gnt;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0][7:0][Cfg.SampleBits-1:0] src_data;
   logic window_done = 1'b0;
   logic idle;
 
@@ -104,12 +110,12 @@ module tb_win_hv #(
       .fme_ctu_y_i     ('0),
       .fme_ref_gnt_o   (),
       .fme_ref_data_o  (),
-      .fme_src_en_i    ('0),
-      .fme_src_x_i     ('0),
-      .fme_src_y_i     ('0),
-      .fme_src_buffer_i(1'b0),
-      .fme_src_gnt_o   (),
-      .fme_src_data_o  (),
+      .fme_src_en_i    (src_en),
+      .fme_src_x_i     (src_x),
+      .fme_src_y_i     (src_y),
+      .fme_src_buffer_i(src_buffer),
+      .fme_src_gnt_o   (src_gnt),
+      .fme_src_data_o  (src_data),
       .idle_o          (idle)
   );
 
@@ -552,11 +558,54 @@ module tb_win_hv #(
     end
   endtask
 
+  // Full-precision source of a CTU as refinement reads it, through the port of lane 0 slot 0.
+  // Columns past the picture take its last column and rows below it its last row.
+  int source_checked = 0;
+
+  task automatic check_source(int k);
+    int cx;
+    int cy;
+    cx = k % cols;
+    cy = k / cols;
+    src_buffer = 1'(k);
+    for (int index = 0; index < 64 * 8; index++) begin
+      int y;
+      int x;
+      y = index / 8;
+      x = 8 * (index % 8) + ((index % 8 == 7) ? 4 : 0);
+      src_en[0][0] = 1'b1;
+      src_x[0][0] = 6'(x);
+      src_y[0][0] = 6'(y);
+      #1;
+      if (src_gnt[0][0] !== 1'b1) begin
+        errors++;
+        $error("cycle %0d: source read of CTU %0d not granted", cycle, k);
+      end
+      @(negedge clk);
+      for (int sample = 0; sample < 8; sample ++) begin
+        int column;
+        logic [Cfg.SampleBits-1:0] want;
+        column = min2(64 * cx + min2(x + sample, 63), width - 1);
+        want   = Cfg.SampleBits'(src_pic[min2(64*cy+y, height-1)*width+column]);
+        if (src_data[0][0][sample] !== want) begin
+          errors++;
+          if (errors <= MaxReports) begin
+            $error("cycle %0d: CTU %0d source (%0d, %0d) sample %0d: expected %0h seen %0h", cycle,
+                   k, x, y, sample, want, src_data[0][0][sample]);
+          end
+        end
+      end
+      source_checked++;
+      src_en[0][0] = 1'b0;
+    end
+  endtask
+
   // The output stage releases a window once the CTU is searched and marked
   task automatic release_all();
     for (int k = 0; k < cols * rows && !stopping; k++) begin
       while ((searched <= k || marks_seen <= k) && !stopping) @(negedge clk);
       if (stopping) break;
+      if (!src_err[k]) check_source(k);
       repeat ($urandom_range(40)) @(negedge clk);
       window_done = 1'b1;
       @(negedge clk);
@@ -802,7 +851,8 @@ module tb_win_hv #(
     end
 
     $display("%0d array outputs checked", checked);
-    if (checked == 0) begin
+    $display("%0d source reads checked", source_checked);
+    if (checked == 0 || source_checked == 0) begin
       errors++;
       $error("nothing was checked");
     end
