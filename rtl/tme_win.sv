@@ -37,6 +37,9 @@ module tme_win
     input logic refine_done_i,
     input logic window_done_i,
 
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_next_en_i,
+    input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_next_x_i,
+    input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_next_y_i,
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_en_i,
     input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_x_i,
     input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_y_i,
@@ -60,7 +63,6 @@ module tme_win
   localparam int unsigned SrcReaders = Lanes * FmeSlots;
   localparam int unsigned StreamSource = 0;
   localparam int unsigned StreamField = 3;
-  localparam int unsigned QpFlag = 15;
 
   logic running_q;
   logic stop;
@@ -339,6 +341,9 @@ module tme_win
         .refine_ctu_y_i (mark_y_q),
         .refine_landed_o(refine_landed[lane]),
         .refine_err_o   (refine_err[lane]),
+        .next_en_i      (fme_next_en_i[lane]),
+        .next_x_i       (fme_next_x_i[lane]),
+        .next_y_i       (fme_next_y_i[lane]),
         .ref_en_i       (fme_ref_en_i[lane]),
         .ref_x_i        (fme_ref_x_i[lane]),
         .ref_y_i        (fme_ref_y_i[lane]),
@@ -473,7 +478,7 @@ module tme_win
   logic source_beat;
   logic [Lanes-1:0] strip_beat;
 
-  assign source_beat = beat_valid_q[StreamSource] && !beat_q.tag[QpFlag];
+  assign source_beat = beat_valid_q[StreamSource] && !beat_q.tag[QpTagBit];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) strip_beat[lane] = beat_valid_q[1+lane];

@@ -46,6 +46,9 @@ module tme_win_lane
     output logic       refine_landed_o,
     output logic       refine_err_o,
 
+    input  logic        [Cfg.FmeRate/64-1:0]                           next_en_i,
+    input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     next_x_i,
+    input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     next_y_i,
     input  logic        [Cfg.FmeRate/64-1:0]                           ref_en_i,
     input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     ref_x_i,
     input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     ref_y_i,
@@ -164,6 +167,9 @@ module tme_win_lane
       .ram_en_o    (ram_en),
       .ram_row_o   (ram_row),
       .ram_data_i  (ram_data),
+      .next_en_i   (next_en_i),
+      .next_x_i    (next_x_i),
+      .next_y_i    (next_y_i),
       .en_i        (ref_en_i),
       .x_i         (ref_x_i),
       .y_i         (ref_y_i),
@@ -185,5 +191,29 @@ module tme_win_lane
   // Beat fields not used here
   logic unused_beat;
   assign unused_beat = ^{beat_i.beat[4:2], beat_i.tag};
+
+  // Checks
+  a_grant_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_gnt_o & ~ref_en_i) == '0)
+  else $error("tme_win_lane: refinement grant without a read");
+
+  // The loaders own different banks in every cycle and read only landed strips, so no read of
+  // theirs waits
+  a_read_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_gnt_o == ref_en_i)
+  else $error("tme_win_lane: refinement read %b refused (%b granted)", ref_en_i, ref_gnt_o);
+
+  a_idle_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   !enable_i |-> !req_valid_o && !alloc)
+  else $error("tme_win_lane: strip request on a disabled lane");
+
+  a_beat_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> 32'(h_slot) < Cfg.HSlots)
+  else $error("tme_win_lane: beat of H slot %0d past the ring", h_slot);
+
+  a_read_for_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en != '0 |-> ref_gnt_o != '0)
+  else $error("tme_win_lane: ring read without a grant");
 
 endmodule
