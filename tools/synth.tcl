@@ -65,6 +65,7 @@ report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
 report_memories > $out_dir/memories.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 unit_table $out_dir/cells.txt $units $out_dir/units.txt
 report_checks -path_count 200000 -format end > $out_dir/endpoints_all.txt
 unit_paths $out_dir $units
