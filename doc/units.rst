@@ -462,7 +462,8 @@ For example, loader 2 of lane 0 with a patch starting at ring row 41 (bank 1)
 owns bank 0 at phases 2 and 6, where it reads the next of patch rows 3, 7, 11
 and 15, and bank 1 at phases 3 and 7, where it reads the next of rows 0, 4, 8
 and 12. The loaders therefore never meet, and every request is granted at
-once.
+once. The small build has one loader per lane, one ring bank and one source
+bank, so its loader owns both banks in every cycle and the phase plays no part.
 
 Rows that fall outside the picture or the ring would be clamped by tme_win to
 an edge row, which lies in a bank that another loader owns. The loader clamps
@@ -681,7 +682,11 @@ Ports
      - The reference request of the next cycle, given this cycle's grants
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
-     - 8 source samples of the CTU from (x, y), a cycle after the grant
+     - 8 source samples of the CTU from (x, y), a cycle after the grant.
+       The row is 6 bits wide, so an AMP region below the CTU's last row
+       (rows 64 to 67 of a 16x4 PU at y = 60) reads the top rows of the same
+       buffer. Those samples only fill 4x4 blocks outside the PU, which are
+       masked
    * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
      - out, in, out, out
      - Final-prediction stream to tme_bi
