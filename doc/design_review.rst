@@ -241,3 +241,63 @@ plan.
      - The specification gives the read priority (Where requests meet).
      - ``regs_small`` and ``regs_large``, and ``rd_*`` for the address of
        each stream. Passing.
+
+Review of the refinement-read rework
+------------------------------------
+
+The refinement reads of tme_win were rebuilt so that each loader presents its
+next read a cycle ahead, the slot and bank lookup is registered, and a granted
+read selects two strip words and shifts them instead of choosing every sample
+from every slot, bank and column. The source reads got the same scheme. A
+reviewer who had no part in the rework worked the plan in the unit interfaces
+through concrete cases: loaders meeting on one bank of a shared strip, a slot
+that lands between the lookup and the read, both picture edges within one read,
+back-to-back reads, rows above and below the ring, abort and reset. No case
+corrupted data or hung. The three findings below were shown on the documents.
+
+.. list-table:: Findings of the refinement-read review
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - R1
+     - Large build with AMP, a 16x16 CU at (0, 48) of Q2 whose 2NxnD split
+       wins. Its 16x4 PU at y = 60 asks for source rows 60 to 67, and the
+       documents left rows past 63 unspecified, so a reader could seem to
+       reach the other source buffer while the next CTU lands there.
+     - low
+     - None in the RTL. The source row is 6 bits wide, so rows 64 to 67 read
+       rows 0 to 3 of the same buffer, and those samples only fill masked
+       4x4 blocks. The unit interfaces now say so.
+     - ``top_refine_random_jobs_large`` and ``fme_large`` (AMP on, bit-exact
+       against the model). Passing.
+   * - R2
+     - The bank phase of the loaders was written with the large build's
+       counts. Read literally, the small build's single loader would own its
+       one ring bank only at phases 0 and 4, which cannot give a region its
+       16 rows in 16 cycles.
+     - low
+     - The unit interfaces say that the small build's loader owns both of its
+       banks in every cycle.
+     - ``tme_win_lane`` asserts that every loader read is granted in its own
+       cycle, in every small-build test with refinement. Passing.
+   * - R3
+     - The architecture's refinement budget of 1,968 cycles per CTU matches
+       neither 28,672 samples x 17 positions at 256 per cycle (1,904) nor the
+       480 regions of 8x8 that the loaders issue (2,040).
+     - low
+     - None. The measured figures stand in the README (refinement cycles per
+       CTU from ``fme_large`` and ``top_refine_throughput_large``).
+     - ``top_refine_throughput_large``. Passing.
+
+The rework also changed one rule. A reference read is refused when a loader of
+a lower slot, with both of its strips landed, asks for the same bank of a
+strip that the two share, even if that loader is refused itself. This takes
+the chain out of the grant, so the grant is an AND of registers. The bank
+phase keeps the loaders apart, so in the block every read is granted at once,
+which ``tme_win_lane`` asserts. ``winread_large`` makes the loaders meet on
+purpose and checks the refusals against its model.
