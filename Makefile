@@ -54,14 +54,13 @@ elab-%:
 test:
 	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
-# The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it. The
-# time limit of a test is raised, because it includes the build of its model.
+# The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it. Each
+# model of the list is built once before its tests run.
 coverage:
 	rm -rf $(OUT)/coverage && mkdir -p $(OUT)
 	dv/coverage.sh tests > $(OUT)/coverage.list
-	TEST_LIST=$(OUT)/coverage.list TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} \
-	  dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage \
-	  $(addprefix -n ,$(TESTS)) \
+	TEST_LIST=$(OUT)/coverage.list dv/run_tests.sh -s 'dv/coverage.sh run' -p 'dv/coverage.sh build' \
+	  -o $(OUT)/coverage $(addprefix -n ,$(TESTS)) \
 	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
 

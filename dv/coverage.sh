@@ -170,25 +170,56 @@ if [[ $1 == report ]]; then
   exit $status
 fi
 
+# Folder of the model that a test's build, top and lists select
+model_dir() {
+  echo "$1/models/$3-$(echo "$2 $3 $4" | md5sum | cut -c1-12)"
+}
+
+# Verilates one model into its folder; the C++ is compiled by the make call of 'build'
+if [[ $1 == verilate ]]; then
+  model=$2 build=$3 top=$4 lists=$5
+  args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
+  IFS=, read -ra items <<< "$lists"
+  for item in ${items[@]}; do
+    if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
+  done
+  mkdir -p "$model"
+  verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
+    -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module "$top" \
+    -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 || { tail -20 "$model/build.log"; exit 1; }
+  exit
+fi
+
+# Builds every model of a selected list once, ahead of its tests. One make call holds all
+# compiles, so the builds share JOBS slots instead of each taking JOBS of its own.
+if [[ $1 == build ]]; then
+  selected=$2 out=$3
+  mkdir -p "$out/models"
+  targets=()
+  {
+    while read -r _ build top lists _; do
+      model=$(model_dir "$out" "$build" "$top" "$lists")
+      [[ " ${targets[*]} " == *" $model "* ]] && continue
+      targets+=("$model")
+      printf '%s:\n\t@%s verilate %s %s %s %s\n' "$model" "$0" "$model" "$build" "$top" "$lists"
+      printf '\t@$(MAKE) -s -C %s -f V%s.mk >> %s/build.log 2>&1 || { tail -20 %s/build.log; exit 1; }\n' \
+        "$model" "$top" "$model" "$model"
+    done < "$selected"
+    echo ".PHONY: all ${targets[*]}"
+    echo "all: ${targets[*]}"
+  } > "$out/models/Makefile"
+  TIMEFORMAT='models built in %R s, %U s user and %S s system CPU time'
+  time make -k -j "${JOBS:-2}" -f "$out/models/Makefile" all
+  exit
+fi
+
+# One test from its prebuilt model, with its own seed, random start state and coverage file
 dir=$2 build=$4 top=$5 lists=$6 seed=$7
 shift 8
-args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
-IFS=, read -ra items <<< "$lists"
-for item in ${items[@]}; do
-  if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
-done
-
-# Tests that share a build, top and lists share one model, built by the first of them
-key=$(echo "$build $top $lists" | md5sum | cut -c1-12)
-model=$(dirname "$dir")/models/$top-$key
-mkdir -p "$model"
-(
-  flock 9
-  if [[ ! -x $model/V$top ]]; then
-    verilator --binary --coverage-line --coverage-user --assert --timing -Wno-fatal -Wno-lint \
-      -Wno-style --x-assign unique --x-initial unique -j "${JOBS:-2}" --top-module "$top" \
-      -Mdir "$model" "${args[@]}" > "$model/build.log" || { tail -20 "$model/build.log"; exit 1; }
-  fi
-) 9> "$model/lock"
+model=$(model_dir "$(dirname "$dir")" "$build" "$top" "$lists")
+if [[ ! -x $model/V$top ]]; then
+  echo "no model in $model, see its build.log"
+  exit 1
+fi
 "$model/V$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
   "+verilator+coverage+file+$dir/coverage.dat" "$@"

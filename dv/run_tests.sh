@@ -3,14 +3,15 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: $0 -s 'HOOK [ARGS]' -o OUT_DIR [-n TEST].." >&2
+  echo "usage: $0 -s 'HOOK [ARGS]' [-p 'PREPARE [ARGS]'] -o OUT_DIR [-n TEST].." >&2
   exit 2
 }
 
-hook='' out='' names=()
-while getopts s:o:n: opt; do
+hook='' prepare='' out='' names=()
+while getopts s:p:o:n: opt; do
   case $opt in
     s) hook=$OPTARG ;;
+    p) prepare=$OPTARG ;;
     o) out=$OPTARG ;;
     n) names+=("$OPTARG") ;;
     *) usage ;;
@@ -34,6 +35,14 @@ if [[ -n $duplicates ]]; then
   exit 2
 fi
 
+# The prepare hook builds what the selected tests share. A test that lacks its part fails on its
+# own, so the others still run.
+prepared=0
+if [[ -n $prepare ]]; then
+  # shellcheck disable=SC2086
+  $prepare "$out/selected" "$out" || prepared=$?
+fi
+
 # One folder per test, holding its log and exit code
 run_one() {
   local name build top lists seed state plusargs
@@ -46,31 +55,44 @@ run_one() {
     echo 2 > "$dir/rc"
     return
   fi
-  # shellcheck disable=SC2086
-  timeout "$limit" $hook "$dir" "$name" "$build" "$top" "$lists" "$seed" "$state" $plusargs \
-    > "$dir/log" 2>&1 < /dev/null
-  echo $? > "$dir/rc"
+  # Wall, user and system seconds of the test and its children go to its time file
+  local TIMEFORMAT='%R %U %S' status
+  {
+    time {
+      # shellcheck disable=SC2086
+      timeout "$limit" $hook "$dir" "$name" "$build" "$top" "$lists" "$seed" "$state" $plusargs \
+        > "$dir/log" 2>&1 < /dev/null
+      status=$?
+    }
+  } 2> "$dir/time"
+  echo $status > "$dir/rc"
 }
 export -f run_one
 xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out/selected"
 
-# Tally; a listed known issue may fail without failing the run
-passed=0 failed=0 known_failed=0
+# Tally with each test's wall and CPU seconds; a listed known issue may fail without failing the run
+passed=0 failed=0 known_failed=0 cpu_total=0
 while read -r name _; do
   rc=$(cat "$out/$name/rc" 2>/dev/null || echo none)
+  read -r wall user system < "$out/$name/time" 2> /dev/null || wall=- user=0 system=0
+  cpu=$(awk -v user="$user" -v sys="$system" 'BEGIN {printf "%.0f", user + sys}')
+  cpu_total=$((cpu_total + cpu))
+  seconds=$(printf '%6s s %6s s CPU' "${wall%.*}" "$cpu")
   reason="exit $rc"
   [[ $rc == 124 ]] && reason="timed out after $limit s"
   if [[ $rc == 0 ]]; then
-    echo "PASS  $name"
+    printf 'PASS  %-36s %s\n' "$name" "$seconds"
     passed=$((passed + 1))
   elif [[ -f $known ]] && grep -q -E "^$name([[:space:]]|$)" "$known"; then
-    echo "KNOWN $name ($reason, $out/$name/log)"
+    printf 'KNOWN %-36s %s (%s, %s)\n' "$name" "$seconds" "$reason" "$out/$name/log"
     known_failed=$((known_failed + 1))
   else
-    echo "FAIL  $name ($reason, $out/$name/log)"
+    printf 'FAIL  %-36s %s (%s, %s)\n' "$name" "$seconds" "$reason" "$out/$name/log"
     failed=$((failed + 1))
   fi
 done < "$out/selected"
 ((known_failed)) && echo "$known_failed known issues failed as listed"
+((prepared)) && echo "the prepare step failed with exit $prepared"
+echo "tests took $cpu_total s of CPU time"
 echo "$passed passed, $failed failed"
-((failed == 0))
+((failed == 0 && prepared == 0))
