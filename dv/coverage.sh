@@ -175,8 +175,11 @@ model_dir() {
   echo "$1/models/$3-$(echo "$2 $3 $4" | md5sum | cut -c1-12)"
 }
 
-# Verilates one model into its folder; the C++ is compiled by the make call of 'build'
-if [[ $1 == verilate ]]; then
+# Verilates one model into its folder and compiles it; the make call joins the job slots of the
+# make call of 'build'. The model's hot code is compiled at -O1 instead of -Os, which took 28%
+# less CPU time to build the refinement unit's model, ran its long test as fast and wrote the same
+# coverage file.
+if [[ $1 == model ]]; then
   model=$2 build=$3 top=$4 lists=$5
   args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
   IFS=, read -ra items <<< "$lists"
@@ -184,9 +187,20 @@ if [[ $1 == verilate ]]; then
     if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
   done
   mkdir -p "$model"
-  verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
-    -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module "$top" \
-    -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 || { tail -20 "$model/build.log"; exit 1; }
+  TIMEFORMAT='%R %U %S'
+  {
+    time {
+      verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
+        -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module "$top" \
+        -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
+        ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1
+      status=$?
+    }
+  } 2> "$model/time"
+  if ((status)); then
+    tail -20 "$model/build.log"
+    exit 1
+  fi
   exit
 fi
 
@@ -201,16 +215,16 @@ if [[ $1 == build ]]; then
       model=$(model_dir "$out" "$build" "$top" "$lists")
       [[ " ${targets[*]} " == *" $model "* ]] && continue
       targets+=("$model")
-      printf '%s:\n\t@%s verilate %s %s %s %s\n' "$model" "$0" "$model" "$build" "$top" "$lists"
-      printf '\t@$(MAKE) -s -C %s -f V%s.mk >> %s/build.log 2>&1 || { tail -20 %s/build.log; exit 1; }\n' \
-        "$model" "$top" "$model" "$model"
+      printf '%s:\n\t+@%s model %s %s %s %s\n' "$model" "$0" "$model" "$build" "$top" "$lists"
     done < "$selected"
     echo ".PHONY: all ${targets[*]}"
     echo "all: ${targets[*]}"
   } > "$out/models/Makefile"
-  TIMEFORMAT='models built in %R s, %U s user and %S s system CPU time'
-  time make -k -j "${JOBS:-2}" -f "$out/models/Makefile" all
-  exit
+  make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all || status=$?
+  awk '{wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
+    END {printf "%d models built, the longest in %.0f s, in %.0f s of CPU time\n", NR, wall, cpu}' \
+    "$out"/models/*/time
+  exit ${status:-0}
 fi
 
 # One test from its prebuilt model, with its own seed, random start state and coverage file
