@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Coverage in Verilator: 'tests' gives the test list of the coverage run, 'run' takes the
-# arguments of a test hook, 'report' checks a folder's lines, branches and cover points per build
+# Coverage in Verilator: 'tests' gives the test list of the coverage run, 'build' builds its models,
+# 'run' takes the arguments of a test hook, 'report' checks a folder's lines, branches and cover
+# points per build
 set -euo pipefail
 
 # The coverage run leaves out these tests of dv/tests.list. The accuracy runs are listed known
@@ -26,17 +27,10 @@ dropped=(
 # The top-level runs of the formal checkers are left out as well. Each binds its checker into the
 # top level, which makes a model of its own to build, and the checkers hold no RTL lines.
 
-# The list of the coverage run starts with one test of each model, the top level first, so
-# that the models build side by side, and then takes the long tests ahead of the short ones
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
-    awk '!($1 ~ /^formal_/ && $3 == "tb")' |
-    awk '{
-      rank = $3 == "tb" ? ($2 == "large" ? 0 : 1) : 2
-      if (!seen[$2 " " $3 " " $4]++) print 0, rank, NR, $0
-      else print 1, / \+long/ ? 0 : rank + 1, NR, $0
-    }' | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4-
+    awk '!($1 ~ /^formal_/ && $3 == "tb")'
   exit
 fi
 

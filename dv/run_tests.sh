@@ -68,7 +68,11 @@ run_one() {
   echo $status > "$dir/rc"
 }
 export -f run_one
-xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out/selected"
+
+# The long runs start first and the unit tests last, so that no long run is left alone at the end
+awk '{print (/ \+long/ ? 0 : $3 == "tb" ? 1 : 2), NR, $0}' "$out/selected" | sort -k1,1n -k2,2n |
+  cut -d' ' -f3- > "$out/order"
+xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out/order"
 
 # Tally with each test's wall and CPU seconds; a listed known issue may fail without failing the run
 passed=0 failed=0 known_failed=0 cpu_total=0
