@@ -170,9 +170,10 @@ model_dir() {
 }
 
 # Verilates one model into its folder and compiles it; the make call joins the job slots of the
-# make call of 'build'. The model's hot code is compiled at -O1 instead of -Os, which took 28%
-# less CPU time to build the refinement unit's model, ran its long test as fast and wrote the same
-# coverage file.
+# make call of 'build'. The compiler spends most of a build on a few functions of 50,000 lines and
+# more, so we split them at 2,000 statements and compile the hot code at -O1 instead of -Os. On
+# the refinement unit's model that took 35% less CPU time to build, ran its long test as fast and
+# wrote the same coverage file.
 if [[ $1 == model ]]; then
   model=$2 build=$3 top=$4 lists=$5
   args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
@@ -185,8 +186,8 @@ if [[ $1 == model ]]; then
   {
     time {
       verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
-        -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module "$top" \
-        -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
+        -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
+        --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
         ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1
       status=$?
     }
