@@ -35,12 +35,16 @@ if [[ -n $duplicates ]]; then
   exit 2
 fi
 
+# The long runs start first and the unit tests last, so that no long run is left alone at the end
+awk '{print (/ \+long/ ? 0 : $3 == "tb" ? 1 : 2), NR, $0}' "$out/selected" | sort -k1,1n -k2,2n |
+  cut -d' ' -f3- > "$out/order"
+
 # The prepare hook builds what the selected tests share. A test that lacks its part fails on its
 # own, so the others still run.
 prepared=0
 if [[ -n $prepare ]]; then
   # shellcheck disable=SC2086
-  $prepare "$out/selected" "$out" || prepared=$?
+  $prepare "$out/order" "$out" || prepared=$?
 fi
 
 # One folder per test, holding its log and exit code
@@ -69,9 +73,6 @@ run_one() {
 }
 export -f run_one
 
-# The long runs start first and the unit tests last, so that no long run is left alone at the end
-awk '{print (/ \+long/ ? 0 : $3 == "tb" ? 1 : 2), NR, $0}' "$out/selected" | sort -k1,1n -k2,2n |
-  cut -d' ' -f3- > "$out/order"
 xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out/order"
 
 # Tally with each test's wall and CPU seconds; a listed known issue may fail without failing the run
