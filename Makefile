@@ -55,11 +55,13 @@ test:
 	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
 # The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it. Each
-# model of the list is built once before its tests run.
+# model of the list is built once before its tests run, and a test keeps the two hours it had
+# while it included the build, since the long runs have not yet been timed in Verilator alone.
 coverage:
 	rm -rf $(OUT)/coverage && mkdir -p $(OUT)
 	dv/coverage.sh tests > $(OUT)/coverage.list
-	TEST_LIST=$(OUT)/coverage.list dv/run_tests.sh -s 'dv/coverage.sh run' -p 'dv/coverage.sh build' \
+	TEST_LIST=$(OUT)/coverage.list TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} \
+	  dv/run_tests.sh -s 'dv/coverage.sh run' -p 'dv/coverage.sh build' \
 	  -o $(OUT)/coverage $(addprefix -n ,$(TESTS)) \
 	  || status=$$?; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}
