@@ -216,9 +216,10 @@ if [[ $1 == build ]]; then
     echo "all: ${targets[*]}"
   } > "$out/models/Makefile"
   make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all || status=$?
-  awk '{wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
-    END {printf "%d models built, the longest in %.0f s, in %.0f s of CPU time\n", NR, wall, cpu}' \
-    "$out"/models/*/time
+  built=$(find "$out/models" -mindepth 2 -maxdepth 2 -name 'V*' -type f -perm -u+x | wc -l)
+  awk -v built="$built" -v all=${#targets[@]} '{wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
+    END {printf "%d of %d models built, the longest in %.0f s, in %.0f s of CPU time\n", built, all,
+      wall, cpu}' "$out"/models/*/time
   exit ${status:-0}
 fi
 
