@@ -7,7 +7,7 @@ set -euo pipefail
 # The coverage run leaves out these tests of dv/tests.list. The accuracy runs are listed known
 # issues, which stop at their first error and so write no coverage data. On a full run of the
 # small build, every RTL line and branch point hit by one of the others was also hit by another
-# test.
+# test. dv/coverage_redundant.py lists such tests, and whole models, from a finished run.
 dropped=(
   top_measure_accuracy
   top_measure_accuracy_large
