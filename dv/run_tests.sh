@@ -79,7 +79,7 @@ xargs -d '\n' -r -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one "$1"' _ {} < "$out
 passed=0 failed=0 known_failed=0 cpu_total=0
 while read -r name _; do
   rc=$(cat "$out/$name/rc" 2>/dev/null || echo none)
-  read -r wall user system < "$out/$name/time" 2> /dev/null || wall=- user=0 system=0
+  read -r wall user system 2> /dev/null < "$out/$name/time" || wall=- user=0 system=0
   cpu=$(awk -v user="$user" -v sys="$system" 'BEGIN {printf "%.0f", user + sys}')
   cpu_total=$((cpu_total + cpu))
   seconds=$(printf '%6s s %6s s CPU' "${wall%.*}" "$cpu")
