@@ -17,6 +17,7 @@ dropped=(
   top_refine_accuracy
   top_refine_accuracy_large
   top_refine_accuracy_sad_large
+  formal_regs_small
 )
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
@@ -26,6 +27,10 @@ dropped=(
 
 # The top-level runs of the formal checkers are left out as well. Each binds its checker into the
 # top level, which makes a model of its own to build, and the checkers hold no RTL lines.
+
+# formal_regs_small binds the queue and push checkers into the register unit's testbench, which
+# also makes a model of its own. Every RTL point that it hit was also hit by regs_small or
+# regs_small_2, so its build of 161 s of CPU time bought nothing.
 
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
