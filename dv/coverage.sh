@@ -18,6 +18,19 @@ dropped=(
   top_refine_accuracy_large
   top_refine_accuracy_sad_large
   formal_regs_small
+  top_refine_throughput
+  winhv_small
+  winhv_small_state
+  fme_abort_small
+  fme_small
+  fme_small_2
+  fme_small_stall
+  fme_bi_small
+  sad_directed_small
+  sad_random_small
+  sad_random_small_2
+  formal_units
+  formal_units_state
 )
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
@@ -31,6 +44,12 @@ dropped=(
 # formal_regs_small binds the queue and push checkers into the register unit's testbench, which
 # also makes a model of its own. Every RTL point that it hit was also hit by regs_small or
 # regs_small_2, so its build of 161 s of CPU time bought nothing.
+
+# In the small build, the top-level tests hit every RTL line and branch point that the unit tests
+# of the window and rings, the refinement unit and the SAD tree and the formal wrappers' testbench
+# hit, so those four models (407 s of CPU time to build) are left out. top_refine_throughput is the
+# longest run of the small build's list and added no point either. dv/coverage_redundant.py shows
+# this on the coverage run of a revision.
 
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
