@@ -45,7 +45,7 @@ dropped=(
 # also makes a model of its own. Every RTL point that it hit was also hit by regs_small or
 # regs_small_2, so its build of 161 s of CPU time bought nothing.
 
-# In the small build, the top-level tests hit every RTL line and branch point that the unit tests
+# In the small build, the other tests of the list hit every RTL line and branch point that the tests
 # of the window and rings, the refinement unit and the SAD tree and the formal wrappers' testbench
 # hit, so those four models (407 s of CPU time to build) are left out. top_refine_throughput is the
 # longest run of the small build's list and added no point either. dv/coverage_redundant.py shows
