@@ -31,6 +31,24 @@ dropped=(
   sad_random_small_2
   formal_units
   formal_units_state
+  top_measure_latency_large
+  top_measure_latency_bi_large
+  top_measure_throughput_large
+  top_refine_throughput_large
+  bi_abort_large
+  bi_abort_large_2
+  bi_large
+  bi_large_2
+  winhv_large
+  winhv_large_state
+  sad_directed_large
+  sad_random_large
+  sad_random_large_2
+  out_abort_large
+  out_large
+  out_reset_large
+  seq_large
+  seq_large_2
 )
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
@@ -48,7 +66,13 @@ dropped=(
 # In the small build, the other tests of the list hit every RTL line and branch point that the tests
 # of the window and rings, the refinement unit and the SAD tree and the formal wrappers' testbench
 # hit, so those four models (407 s of CPU time to build) are left out. top_refine_throughput is the
-# longest run of the small build's list and added no point either. dv/coverage_redundant.py shows
+# longest run of the small build's list and added no point either.
+
+# In the large build the same holds for the unit tests of tme_bi, the window and rings, the SAD
+# tree and the sequencer, and for the output unit's tests without its checkers, which
+# formal_out_large and formal_out_abort_large run with them. Those five models took 1,160 s of CPU
+# time to build, tme_bi's 641 s of it. The throughput and read latency runs, the longest four of
+# the list at 1,482 s in Verilator, added no point either. dv/coverage_redundant.py shows all of
 # this on the coverage run of a revision.
 
 if [[ $1 == tests ]]; then
