@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Coverage in Verilator: 'tests' gives the test list of the coverage run, 'run' takes the
-# arguments of a test hook, 'report' checks a folder's lines, branches and cover points per build
+# Coverage in Verilator: 'tests' gives the test list of the coverage run, 'build' builds its models,
+# 'run' takes the arguments of a test hook, 'report' checks a folder's lines, branches and cover
+# points per build
 set -euo pipefail
 
 # The coverage run leaves out these tests of dv/tests.list. The accuracy runs are listed known
 # issues, which stop at their first error and so write no coverage data. On a full run of the
 # small build, every RTL line and branch point hit by one of the others was also hit by another
-# test.
+# test. dv/coverage_redundant.py lists such tests, and whole models, from a finished run.
 dropped=(
   top_measure_accuracy
   top_measure_accuracy_large
@@ -20,6 +21,37 @@ dropped=(
   top_refine_accuracy_large_2
   top_refine_accuracy_sad_2
   top_refine_accuracy_sad_large_2
+  formal_regs_small
+  top_refine_throughput
+  winhv_small_state
+  fme_abort_small
+  fme_small
+  fme_small_2
+  fme_small_stall
+  fme_bi_small
+  sad_directed_small
+  sad_random_small
+  sad_random_small_2
+  formal_units
+  formal_units_state
+  top_measure_latency_large
+  top_measure_latency_bi_large
+  top_measure_throughput_large
+  top_refine_throughput_large
+  bi_abort_large
+  bi_abort_large_2
+  bi_large
+  bi_large_2
+  winhv_large
+  winhv_large_state
+  sad_directed_large
+  sad_random_large
+  sad_random_large_2
+  out_abort_large
+  out_large
+  out_reset_large
+  seq_large
+  seq_large_2
 )
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
@@ -30,17 +62,27 @@ dropped=(
 # The top-level runs of the formal checkers are left out as well. Each binds its checker into the
 # top level, which makes a model of its own to build, and the checkers hold no RTL lines.
 
-# The list of the coverage run starts with one test of each model, the top level first, so
-# that the models build side by side, and then takes the long tests ahead of the short ones
+# formal_regs_small binds the queue and push checkers into the register unit's testbench, which
+# also makes a model of its own. Every RTL point that it hit was also hit by regs_small or
+# regs_small_2, so its build of 161 s of CPU time bought nothing.
+
+# In the small build, the other tests of the list hit every RTL line and branch point that the tests
+# of the window and rings, the refinement unit and the SAD tree and the formal wrappers' testbench
+# hit, so most of those tests are left out. top_refine_throughput is the longest run of the small
+# build's list and added no point either. winhv_small stays, because the window's source banks were
+# rebuilt after that run was measured, and no top-level test reaches their bottom-fill wait.
+
+# In the large build the same holds for the unit tests of tme_bi, the window and rings, the SAD
+# tree and the sequencer, and for the output unit's tests without its checkers, which
+# formal_out_large and formal_out_abort_large run with them. Those five models took 1,160 s of CPU
+# time to build, tme_bi's 641 s of it. The throughput and read latency runs, the longest four of
+# the list at 1,482 s in Verilator, added no point either. dv/coverage_redundant.py shows all of
+# this on the coverage run of a revision.
+
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
-    awk '!($1 ~ /^formal_/ && $3 == "tb")' |
-    awk '{
-      rank = $3 == "tb" ? ($2 == "large" ? 0 : 1) : 2
-      if (!seen[$2 " " $3 " " $4]++) print 0, rank, NR, $0
-      else print 1, / \+long/ ? 0 : rank + 1, NR, $0
-    }' | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4-
+    awk '!($1 ~ /^formal_/ && $3 == "tb")'
   exit
 fi
 
@@ -174,25 +216,72 @@ if [[ $1 == report ]]; then
   exit $status
 fi
 
+# Folder of the model that a test's build, top and lists select
+model_dir() {
+  echo "$1/models/$3-$(echo "$2 $3 $4" | md5sum | cut -c1-12)"
+}
+
+# Verilates one model into its folder and compiles it; the make call joins the job slots of the
+# make call of 'build'. The compiler spends most of a build on a few functions of 50,000 lines and
+# more, so we split them at 2,000 statements and compile the hot code at -O1 instead of -Os. On
+# the refinement unit's model that took 35% less CPU time to build, ran its long test as fast and
+# wrote the same coverage file.
+if [[ $1 == model ]]; then
+  model=$2 build=$3 top=$4 lists=$5
+  args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
+  IFS=, read -ra items <<< "$lists"
+  for item in ${items[@]}; do
+    if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
+  done
+  mkdir -p "$model"
+  TIMEFORMAT='%R %U %S'
+  {
+    time {
+      verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
+        -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
+        --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
+        ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1
+      status=$?
+    }
+  } 2> "$model/time"
+  if ((status)); then
+    tail -20 "$model/build.log"
+    exit 1
+  fi
+  exit
+fi
+
+# Builds every model of a selected list once, ahead of its tests. One make call holds all
+# compiles, so the builds share JOBS slots instead of each taking JOBS of its own.
+if [[ $1 == build ]]; then
+  selected=$2 out=$3
+  mkdir -p "$out/models"
+  targets=()
+  {
+    while read -r _ build top lists _; do
+      model=$(model_dir "$out" "$build" "$top" "$lists")
+      [[ " ${targets[*]} " == *" $model "* ]] && continue
+      targets+=("$model")
+      printf '%s:\n\t+@%s model %s %s %s %s\n' "$model" "$0" "$model" "$build" "$top" "$lists"
+    done < "$selected"
+    echo ".PHONY: all ${targets[*]}"
+    echo "all: ${targets[*]}"
+  } > "$out/models/Makefile"
+  make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all || status=$?
+  built=$(find "$out/models" -mindepth 2 -maxdepth 2 -name 'V*' -type f -perm -u+x | wc -l)
+  awk -v built="$built" -v all=${#targets[@]} '{wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
+    END {printf "%d of %d models built, the longest in %.0f s, in %.0f s of CPU time\n", built, all,
+      wall, cpu}' "$out"/models/*/time
+  exit ${status:-0}
+fi
+
+# One test from its prebuilt model, with its own seed, random start state and coverage file
 dir=$2 build=$4 top=$5 lists=$6 seed=$7
 shift 8
-args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
-IFS=, read -ra items <<< "$lists"
-for item in ${items[@]}; do
-  if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
-done
-
-# Tests that share a build, top and lists share one model, built by the first of them
-key=$(echo "$build $top $lists" | md5sum | cut -c1-12)
-model=$(dirname "$dir")/models/$top-$key
-mkdir -p "$model"
-(
-  flock 9
-  if [[ ! -x $model/V$top ]]; then
-    verilator --binary --coverage-line --coverage-user --assert --timing -Wno-fatal -Wno-lint \
-      -Wno-style --x-assign unique --x-initial unique -j "${JOBS:-2}" --top-module "$top" \
-      -Mdir "$model" "${args[@]}" > "$model/build.log" || { tail -20 "$model/build.log"; exit 1; }
-  fi
-) 9> "$model/lock"
+model=$(model_dir "$(dirname "$dir")" "$build" "$top" "$lists")
+if [[ ! -x $model/V$top ]]; then
+  echo "no model in $model, see its build.log"
+  exit 1
+fi
 "$model/V$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
   "+verilator+coverage+file+$dir/coverage.dat" "$@"
