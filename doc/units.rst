@@ -447,9 +447,22 @@ keeps its first half in rows 0 to 63 of RAM b and its second half in rows 64 to
 127 of RAM b + 1 (mod 3). Entry 5 of buffer 2, for example, is row 5 of RAM 2
 and row 69 of RAM 0. An entry then takes one row in each of two RAMs, every
 macro is full, and a slot needs 60 register-file macros instead of 80. The
-large build keeps a single RAM of 48 entries in 50 macros of 64 rows, because
-reading 3,200 bits in one cycle takes 50 macros of 64 bits whatever their
-depth. ``tme_fme_patches`` picks the shape with the smaller macro area.
+large build keeps 48 entries in 50 macros of 64 rows, because reading 3,200
+bits in one cycle takes 50 macros of 64 bits whatever their depth.
+``tme_fme_patches`` picks the shape with the smaller macro area. In the large
+build it cuts the entry by macro columns into eight RAMs of six or seven macros.
+The issue gives each slot eight equal registered copies of its read enable,
+one per RAM, because a single flop was too slow to reach all 50 macros before
+layout. Synthesis would join these equal copies back into one register, so they
+carry the keep attribute.
+
+The horizontal pass does not pick the 15x15 window out of the patch. It filters
+all 16 rows of the patch at the nine positions where a window row can start,
+and the window is picked from these half sums in the next stage, where the
+halves are added. The pick depends on the sign of the region's offset, and its
+select reaches every sample, which left too little of the cycle for the filter
+taps behind it. The pipeline keeps its depth, so a region's result still
+leaves the slot nine cycles after its issue.
 
 The loaders of a lane share the ring banks of tme_win, and the loaders of both
 lanes share the source banks. We keep them apart with a bank phase, a 3-bit

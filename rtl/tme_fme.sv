@@ -73,6 +73,8 @@ module tme_fme
   localparam int unsigned PerBuffer = MaxRegions / Slots;
   localparam int unsigned PatchDepth = 3 * PerBuffer;
   localparam int unsigned PatchAddrBits = $clog2(PatchDepth);
+  // Eight copies of each slot's patch read enable, about six patch macros per flop
+  localparam int unsigned PatchReadCopies = 8;
   localparam int unsigned MarkDepth = 8;
   localparam int unsigned LastGroup = Groups - 1;
   localparam int unsigned FlushCycles = 15;
@@ -321,6 +323,7 @@ module tme_fme
   logic [1:0] free_buffer;
   qmv_t [1:0][GroupPus-1:0] best_mv;
   logic [Slots-1:0] slot_valid;
+  logic [Slots-1:0][PatchReadCopies-1:0] slot_read_en;
   logic [Slots-1:0][PatchAddrBits-1:0] slot_addr;
   logic [Slots-1:0][5:0] slot_offset;
   logic [Slots-1:0][3:0] slot_mask;
@@ -341,7 +344,8 @@ module tme_fme
   tme_fme_issue #(
       .Cfg        (Cfg),
       .tag_t      (tag_t),
-      .cycle_tag_t(cycle_tag_t)
+      .cycle_tag_t(cycle_tag_t),
+      .ReadCopies (PatchReadCopies)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -371,6 +375,7 @@ module tme_fme
       .final_offset_i (final_offset),
       .final_tag_i    (final_tag),
       .slot_valid_o   (slot_valid),
+      .slot_read_en_o (slot_read_en),
       .slot_addr_o    (slot_addr),
       .slot_offset_o  (slot_offset),
       .slot_mask_o    (slot_mask),
@@ -440,9 +445,10 @@ module tme_fme
     );
 
     tme_fme_slot #(
-        .Cfg  (Cfg),
-        .tag_t(tag_t),
-        .Depth(PatchDepth)
+        .Cfg       (Cfg),
+        .tag_t     (tag_t),
+        .Depth     (PatchDepth),
+        .ReadCopies(PatchReadCopies)
     ) u_slot (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -452,6 +458,7 @@ module tme_fme
         .wr_addr_i    (wr_addr),
         .wr_data_i    (wr_data),
         .valid_i      (slot_valid[slot]),
+        .read_en_i    (slot_read_en[slot]),
         .addr_i       (slot_addr[slot]),
         .offset_i     (slot_offset[slot]),
         .mask_i       (slot_mask[slot]),

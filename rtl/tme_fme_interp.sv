@@ -1,4 +1,4 @@
-// HEVC luma interpolation of one 8x8 block from its 15x15 window
+// HEVC luma interpolation of one 8x8 block from its 16x16 patch
 module tme_fme_interp
   import tme_pkg::*;
   import tme_fme_pkg::*;
@@ -6,15 +6,17 @@ module tme_fme_interp
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     localparam int unsigned Bits = Cfg.SampleBits
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            bit10_i,
-    input  logic                                            valid_i,
-    input  logic [WindowSide-1:0][WindowSide-1:0][Bits-1:0] window_i,
-    input  logic [           1:0]                           frac_x_i,
-    input  logic [           1:0]                           frac_y_i,
-    output logic                                            valid_o,
-    output logic [ BlockSide-1:0][ BlockSide-1:0][Bits-1:0] pred_o,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          bit10_i,
+    input  logic                                          valid_i,
+    input  logic [PatchSide-1:0][PatchSide-1:0][Bits-1:0] patch_i,
+    input  logic                                          start_x_i,
+    input  logic                                          start_y_i,
+    input  logic [          1:0]                          frac_x_i,
+    input  logic [          1:0]                          frac_y_i,
+    output logic                                          valid_o,
+    output logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] pred_o,
 
     // 14-bit intermediate samples, a cycle ahead of pred_o
     output logic                                         inter_valid_o,
@@ -26,12 +28,17 @@ module tme_fme_interp
 
   typedef logic signed [17:0] inter_t;
 
-  // Horizontal pass over every window row, in two registered halves of four
-  // taps each. Phase 0 passes the sample scaled by 64, so the vertical pass
-  // needs no special case.
-  logic                                               valid_hh_q;
-  logic   [           1:0]                            frac_y_hh_q;
-  inter_t [WindowSide-1:0][BlockSide-1:0][Halves-1:0] horizontal_half_q;
+  // Horizontal pass over every patch row and at the nine positions that a window can start at,
+  // in two registered halves of four taps each. The window is picked from the half sums a cycle
+  // later, because the select fans out to every sample and left no time for the taps behind it.
+  // Phase 0 passes the sample scaled by 64, so the vertical pass needs no special case.
+  localparam int unsigned Points = BlockSide + 1;
+
+  logic                                           valid_hh_q;
+  logic   [          1:0]                         frac_y_hh_q;
+  logic                                           start_x_hh_q;
+  logic                                           start_y_hh_q;
+  inter_t [PatchSide-1:0][Points-1:0][Halves-1:0] horizontal_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,22 +50,25 @@ module tme_fme_interp
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      frac_y_hh_q <= frac_y_i;
-      for (int row = 0; row < WindowSide; row++) begin
-        for (int col = 0; col < BlockSide; col++) begin
+      frac_y_hh_q  <= frac_y_i;
+      start_x_hh_q <= start_x_i;
+      start_y_hh_q <= start_y_i;
+      for (int row = 0; row < PatchSide; row++) begin
+        for (int point = 0; point < Points; point++) begin
           for (int half = 0; half < Halves; half++) begin
             logic signed [Taps-1:0][17:0] samples;
             samples = '0;
             for (int tap = half * Taps / 2; tap < (half + 1) * Taps / 2; tap++) begin
-              samples[tap] = 18'(window_i[row][col+tap]);
+              samples[tap] = 18'(patch_i[row][point+tap]);
             end
-            horizontal_half_q[row][col][half] <= inter_t'(luma_filter(frac_x_i, samples));
+            horizontal_half_q[row][point][half] <= inter_t'(luma_filter(frac_x_i, samples));
           end
         end
       end
     end
   end
 
+  // Window pick and half sum
   logic                                   valid_h_q;
   logic   [           1:0]                frac_y_q;
   inter_t [WindowSide-1:0][BlockSide-1:0] horizontal_q;
@@ -76,8 +86,17 @@ module tme_fme_interp
       frac_y_q <= frac_y_hh_q;
       for (int row = 0; row < WindowSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
+          logic [Halves-1:0][17:0] halves;
           logic signed [23:0] sum;
-          sum = 24'(horizontal_half_q[row][col][0]) + 24'(horizontal_half_q[row][col][1]);
+          case ({
+            start_y_hh_q, start_x_hh_q
+          })
+            2'b00:   halves = horizontal_half_q[row][col];
+            2'b01:   halves = horizontal_half_q[row][col+1];
+            2'b10:   halves = horizontal_half_q[row+1][col];
+            default: halves = horizontal_half_q[row+1][col+1];
+          endcase
+          sum = 24'($signed(halves[0])) + 24'($signed(halves[1]));
           horizontal_q[row][col] <= inter_t'(bit10_i ? sum >>> 2 : sum);
         end
       end

@@ -11,6 +11,7 @@ module tme_fme_issue
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     parameter type tag_t = logic,
     parameter type cycle_tag_t = logic,
+    parameter int unsigned ReadCopies = 1,
     localparam int unsigned Slots = Cfg.FmeRate / 64,
     localparam int unsigned PerBuffer = MaxRegions / Slots,
     localparam int unsigned PatchAddrBits = $clog2(3 * PerBuffer)
@@ -51,6 +52,7 @@ module tme_fme_issue
 
     // Slots
     output logic [Slots-1:0]                    slot_valid_o,
+    output logic [Slots-1:0][   ReadCopies-1:0] slot_read_en_o,
     output logic [Slots-1:0][PatchAddrBits-1:0] slot_addr_o,
     output logic [Slots-1:0][              5:0] slot_offset_o,
     output logic [Slots-1:0][              3:0] slot_mask_o,
@@ -313,8 +315,15 @@ module tme_fme_issue
 
   // Slot inputs: the final pass first, else the staged regions at their positions
   group_ctx_t stage_ctx;
+  logic [Slots-1:0] slot_issue;
 
   assign stage_ctx = ctx_q[stage_q.buffer];
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_issue[slot] = (final_issue_i || (stage_valid_q && stage_region_q[slot].valid)) && !stop_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,7 +345,7 @@ module tme_fme_issue
           off_x += center_q[stage_q.cycle.set][stage_region_q[slot].gp].x - base_x;
           off_y += center_q[stage_q.cycle.set][stage_region_q[slot].gp].y - base_y;
         end
-        slot_valid_o[slot] <= (final_issue_i || (stage_valid_q && stage_region_q[slot].valid)) && !stop_i;
+        slot_valid_o[slot] <= slot_issue[slot];
         if (final_issue_i) begin
           slot_addr_o[slot] <= final_addr_i;
           slot_offset_o[slot] <= final_offset_i[slot];
@@ -361,6 +370,24 @@ module tme_fme_issue
           slot_tag_o[slot].cycle.active <= stage_valid_q && !stop_i;
         end
       end
+    end
+  end
+
+  // Patch read enables, each copy a register of its own. The keep stops synthesis from joining
+  // the equal copies back into the one flop whose fan-out over the patch macros missed the clock.
+  for (genvar copy = 0; copy < ReadCopies; copy++) begin : g_read_copy
+    (* keep *) logic [Slots-1:0] read_en_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_en_q <= '0;
+      end else begin
+        read_en_q <= slot_issue;
+      end
+    end
+
+    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+      assign slot_read_en_o[slot][copy] = read_en_q[slot];
     end
   end
 

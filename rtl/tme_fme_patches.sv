@@ -5,21 +5,24 @@
 // where it takes less macro area we cut every entry in two halves and keep them in three RAMs of
 // two buffers' depth: buffer b has its first half in RAM b and its second half in the upper rows
 // of RAM b+1 (mod 3). An entry then takes one row in each of two RAMs, and every RAM is full.
+// Otherwise the entry is cut by macro columns into one RAM per copy of the read enable, so that
+// the enable of a wide entry reaches its macros from several flops.
 module tme_fme_patches
   import tme_ram_pkg::*;
 #(
-    parameter  int unsigned PerBuffer = 16,
-    parameter  int unsigned Width     = 32,
-    localparam int unsigned Depth     = 3 * PerBuffer,
-    localparam int unsigned AddrBits  = $clog2(Depth)
+    parameter  int unsigned PerBuffer  = 16,
+    parameter  int unsigned Width      = 32,
+    parameter  int unsigned ReadCopies = 1,
+    localparam int unsigned Depth      = 3 * PerBuffer,
+    localparam int unsigned AddrBits   = $clog2(Depth)
 ) (
-    input  logic                clk_i,
-    input  logic                wr_en_i,
-    input  logic [AddrBits-1:0] wr_addr_i,
-    input  logic [   Width-1:0] wr_data_i,
-    input  logic                rd_en_i,
-    input  logic [AddrBits-1:0] rd_addr_i,
-    output logic [   Width-1:0] rd_data_o
+    input  logic                  clk_i,
+    input  logic                  wr_en_i,
+    input  logic [  AddrBits-1:0] wr_addr_i,
+    input  logic [     Width-1:0] wr_data_i,
+    input  logic [ReadCopies-1:0] rd_en_i,
+    input  logic [  AddrBits-1:0] rd_addr_i,
+    output logic [     Width-1:0] rd_data_o
 );
 
   localparam int unsigned IndexBits = $clog2(PerBuffer);
@@ -66,7 +69,7 @@ module tme_fme_patches
       assign wr_upper = wr_buffer == Upper;
       assign rd_upper = rd_buffer == Upper;
       assign wr_enable = wr_en_i && (wr_buffer == Lower || wr_upper);
-      assign rd_enable = rd_en_i && (rd_buffer == Lower || rd_upper);
+      assign rd_enable = rd_en_i[ram%ReadCopies] && (rd_buffer == Lower || rd_upper);
 
       // Each RAM takes its address through its own enable gate, so an address flop of the
       // loader or the issue drives three gates rather than all 60 macros of the slot. Synthesis
@@ -88,8 +91,13 @@ module tme_fme_patches
       );
     end
 
+    if (ReadCopies > 3) begin : g_spare
+      logic spare_unused;
+      assign spare_unused = ^rd_en_i[ReadCopies-1:3];
+    end
+
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) read_buffer_q <= rd_buffer;
+      if (rd_en_i[0]) read_buffer_q <= rd_buffer;
     end
 
     // Halves back in order
@@ -102,27 +110,49 @@ module tme_fme_patches
     end
 
   end else begin : g_plain
-    tme_ram_1r1w #(
-        .Depth(Depth),
-        .Width(Width)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .wr_en_i  (wr_en_i),
-        .wr_addr_i(wr_addr_i),
-        .wr_data_i(wr_data_i),
-        .rd_en_i  (rd_en_i),
-        .rd_addr_i(rd_addr_i),
-        .rd_data_o(rd_data_o)
-    );
+    // One RAM per copy of the read enable, each a run of whole macro columns
+    localparam int unsigned MacroWidth = ram_macro(
+        ram_best_macro(PortsReadWrite, Depth, Width)
+    ).width;
+    localparam int unsigned Macros = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Pieces = (ReadCopies < Macros) ? ReadCopies : Macros;
+
+    for (genvar piece = 0; piece < Pieces; piece++) begin : g_piece
+      localparam int unsigned Low = piece * Macros / Pieces * MacroWidth;
+      localparam int unsigned High = (piece + 1) * Macros / Pieces * MacroWidth;
+      localparam int unsigned PieceWidth = ((High < Width) ? High : Width) - Low;
+
+      tme_ram_1r1w #(
+          .Depth(Depth),
+          .Width(PieceWidth)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en_i),
+          .wr_addr_i(wr_addr_i),
+          .wr_data_i(wr_data_i[Low+:PieceWidth]),
+          .rd_en_i  (rd_en_i[piece]),
+          .rd_addr_i(rd_addr_i),
+          .rd_data_o(rd_data_o[Low+:PieceWidth])
+      );
+    end
+
+    if (ReadCopies > Pieces) begin : g_spare
+      logic spare_unused;
+      assign spare_unused = ^rd_en_i[ReadCopies-1:Pieces];
+    end
   end
 
   // Checks
+  a_read_copies_equal :
+  assert property (@(posedge clk_i) rd_en_i == '0 || rd_en_i == '1)
+  else $error("tme_fme_patches: copies of the read enable differ");
+
   a_write_buffer :
   assert property (@(posedge clk_i) wr_en_i |-> wr_buffer != 2'd3)
   else $error("tme_fme_patches: write past the third buffer");
 
   a_read_buffer :
-  assert property (@(posedge clk_i) rd_en_i |-> rd_buffer != 2'd3)
+  assert property (@(posedge clk_i) rd_en_i[0] |-> rd_buffer != 2'd3)
   else $error("tme_fme_patches: read past the third buffer");
 
 endmodule

@@ -6,6 +6,7 @@ module tme_fme_slot
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     parameter type tag_t = logic,
     parameter int unsigned Depth = 48,
+    parameter int unsigned ReadCopies = 1,
     localparam int unsigned Bits = Cfg.SampleBits,
     localparam int unsigned AddrBits = $clog2(Depth),
     localparam int unsigned PatchBits = (PatchSide * PatchSide + BlockSide * BlockSide) * Bits
@@ -21,12 +22,13 @@ module tme_fme_slot
     input logic [PatchBits-1:0] wr_data_i,
 
     // Issue
-    input logic                valid_i,
-    input logic [AddrBits-1:0] addr_i,
-    input logic [         5:0] offset_i,
-    input logic [         3:0] mask_i,
-    input logic                quad_i,
-    input tag_t                tag_i,
+    input logic                  valid_i,
+    input logic [ReadCopies-1:0] read_en_i,
+    input logic [  AddrBits-1:0] addr_i,
+    input logic [           5:0] offset_i,
+    input logic [           3:0] mask_i,
+    input logic                  quad_i,
+    input tag_t                  tag_i,
 
     output logic        valid_o,
     output logic [19:0] satd_o,
@@ -50,26 +52,26 @@ module tme_fme_slot
   logic [PatchBits-1:0] rd_data;
 
   tme_fme_patches #(
-      .PerBuffer(Depth / 3),
-      .Width    (PatchBits)
+      .PerBuffer (Depth / 3),
+      .Width     (PatchBits),
+      .ReadCopies(ReadCopies)
   ) u_patches (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en_i),
       .wr_addr_i(wr_addr_i),
       .wr_data_i(wr_data_i),
-      .rd_en_i  (valid_i),
+      .rd_en_i  (read_en_i),
       .rd_addr_i(addr_i),
       .rd_data_o(rd_data)
   );
 
   // Side data waits for the patch read
-  logic                                              valid_q;
-  logic   [           5:0]                           offset_q;
-  logic   [           3:0]                           mask_q;
-  logic                                              quad_q;
-  patch_t                                            patch;
-  block_t                                            source;
-  logic   [WindowSide-1:0][WindowSide-1:0][Bits-1:0] window;
+  logic         valid_q;
+  logic   [5:0] offset_q;
+  logic   [3:0] mask_q;
+  logic         quad_q;
+  patch_t       patch;
+  block_t       source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,19 +92,6 @@ module tme_fme_slot
   assign patch  = rd_data[PatchSide*PatchSide*Bits-1:0];
   assign source = rd_data[PatchBits-1-:BlockSide*BlockSide*Bits];
 
-  // The window starts one sample later in an axis whose offset is not negative
-  always_comb begin
-    logic start_x;
-    logic start_y;
-    start_x = !offset_q[2];
-    start_y = !offset_q[5];
-    for (int row = 0; row < WindowSide; row++) begin
-      for (int col = 0; col < WindowSide; col++) begin
-        window[row][col] = patch[row+int'(start_y)][col+int'(start_x)];
-      end
-    end
-  end
-
   // Source and mask follow the filter
   block_t [FilterLatency-1:0] source_q;
   logic [FilterLatency-1:0][3:0] mask_d_q;
@@ -117,6 +106,7 @@ module tme_fme_slot
   logic   interp_valid;
   block_t pred;
 
+  // A window starts one sample later in an axis whose offset is not negative
   tme_fme_interp #(
       .Cfg(Cfg)
   ) u_interp (
@@ -124,7 +114,9 @@ module tme_fme_slot
       .rst_ni  (rst_ni),
       .bit10_i (bit10_i),
       .valid_i (valid_q),
-      .window_i(window),
+      .patch_i (patch),
+      .start_x_i(!offset_q[2]),
+      .start_y_i(!offset_q[5]),
       .frac_x_i(offset_q[1:0]),
       .frac_y_i(offset_q[4:3]),
       .valid_o (interp_valid),
@@ -184,6 +176,10 @@ module tme_fme_slot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_en_i && valid_i |-> wr_addr_i != addr_i)
   else $error("tme_fme_slot: patch read in the cycle it is written");
+
+  a_read_enable_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_en_i == {ReadCopies{valid_i}})
+  else $error("tme_fme_slot: patch read enable differs from the issue valid");
 
   a_result_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
