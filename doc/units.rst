@@ -94,7 +94,9 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
      - Meaning
    * - req_valid_i[4], req_ready_o[4], req_i[4]
      - in, out, in
-     - ``rd_req_t``: byte address, beats at full bus width (1 to 16), tag
+     - ``rd_req_t``: byte address, beats at full bus width (1 to 16), tag.
+       A request holds until it is taken, except that it may be dropped in
+       the cycle of ``drop_i``
    * - beat_valid_o[4], beat_o
      - out
      - ``rd_beat_t`` of the beat returned this cycle, at most one stream valid.
@@ -130,6 +132,12 @@ window of the oldest CTU is no longer needed; in this revision tme_top drives
 it when the CTU's record has been sent). A source buffer is released by
 ``search_done_i`` and ``refine_done_i`` together, so the source of CTU n+1 can
 land while the record of CTU n-1 is still being sent.
+
+The fetch and the strip walks copy the job fields they use at the job start,
+so their address adders start at registers, and tme_win asserts that
+``job_i`` holds while the job runs. An abort stops the walks at the next edge,
+so a read request can still be valid in the cycle of ``abort_i``. tme_rd drops
+whatever it takes in that cycle, because its ``drop_i`` is the same pulse.
 
 Refinement reads the full-precision rings and the source buffers through ports
 that grant a request when its RAM bank is free that cycle. Every strip slot of

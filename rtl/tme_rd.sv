@@ -468,7 +468,7 @@ module tme_rd
     assert property (req_valid_i[s] |-> req_i[s].beats inside {[1 : RdMaxBeats]});
     assert property (req_valid_i[s] |-> req_i[s].addr[SizeLog-1:0] == '0);
     assert property (disable iff (!rst_ni || drop_i)
-                     req_valid_i[s] && !req_ready_o[s] |=> req_valid_i[s] && $stable(
+                     req_valid_i[s] && !req_ready_o[s] && !drop_i |=> req_valid_i[s] && $stable(
         req_i[s]
     ));
   end

@@ -551,6 +551,12 @@ module tme_win
         window_y_q
     );
 
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_start_i && !idle_o |-> $stable(
+      job_i
+  ))
+  else $error("tme_win: job descriptor changed while the job runs");
+
   a_quiet_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !running_q |-> rd_req_valid_o == '0 && !fetch_valid_o && !mark_valid_o)

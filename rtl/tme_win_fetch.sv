@@ -38,6 +38,17 @@ module tme_win_fetch
   localparam int unsigned BusLog = $clog2(BusBytes);
   localparam int unsigned EntryBytes = 16;
 
+  // The job holds while it runs, so the fetch reads a copy taken at the start
+  job_t job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if (start_i) begin
+      job_q <= job_i;
+    end
+  end
+
   // Tags of stream 0: QpTagBit marks the QP beat, bit 0 the buffer
 
   typedef enum logic [1:0] {
@@ -71,11 +82,11 @@ module tme_win_fetch
   logic [AxiAddrBits-1:0] qp_addr;
   logic [6:0] allocated_q;
 
-  assign src_last_ctu = 7'(src_x_q) == job_i.ctu_cols - 1'b1 && src_y_q == job_i.ctu_rows - 1'b1;
-  assign src_rows_left = job_i.height - {src_y_q, 6'd0};
-  assign src_cols_left = job_i.width - {src_x_q, 6'd0};
+  assign src_last_ctu = 7'(src_x_q) == job_q.ctu_cols - 1'b1 && src_y_q == job_q.ctu_rows - 1'b1;
+  assign src_rows_left = job_q.height - {src_y_q, 6'd0};
+  assign src_cols_left = job_q.width - {src_x_q, 6'd0};
   assign src_bytes = ((src_cols_left > 13'(CtuSize)) ? 8'(CtuSize) : src_cols_left[7:0]) <<
-      job_i.bit10;
+      job_q.bit10;
   assign qp_addr = qp_row_addr_q + AxiAddrBits'(src_x_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +121,7 @@ module tme_win_fetch
             src_state_q <= SrcQp;
             src_row_q <= '0;
             src_last_q <= (src_rows_left > 13'(CtuSize)) ? 6'(CtuSize - 1) : 6'(src_rows_left - 1'b1);
-            src_addr_q <= src_row_addr_q + AxiAddrBits'({src_x_q, 6'd0} << job_i.bit10);
+            src_addr_q <= src_row_addr_q + AxiAddrBits'({src_x_q, 6'd0} << job_q.bit10);
             src_beats_q <= 5'((src_bytes + 8'(BusBytes - 1)) >> BusLog);
             allocated_q <= allocated_q + 1'b1;
           end
@@ -123,7 +134,7 @@ module tme_win_fetch
         SrcRows: begin
           if (src_ready_i) begin
             src_row_q  <= src_row_q + 1'b1;
-            src_addr_q <= src_addr_q + job_i.src_stride;
+            src_addr_q <= src_addr_q + job_q.src_stride;
             if (src_row_q == src_last_q) begin
               src_buffer_q <= !src_buffer_q;
               if (src_last_ctu) begin
@@ -131,11 +142,11 @@ module tme_win_fetch
                 done_o <= 1'b1;
               end else begin
                 src_state_q <= SrcAlloc;
-                if (7'(src_x_q) == job_i.ctu_cols - 1'b1) begin
+                if (7'(src_x_q) == job_q.ctu_cols - 1'b1) begin
                   src_x_q <= '0;
                   src_y_q <= src_y_q + 1'b1;
-                  src_row_addr_q <= src_row_addr_q + (job_i.src_stride << 6);
-                  qp_row_addr_q <= qp_row_addr_q + job_i.qp_stride;
+                  src_row_addr_q <= src_row_addr_q + (job_q.src_stride << 6);
+                  qp_row_addr_q <= qp_row_addr_q + job_q.qp_stride;
                 end else begin
                   src_x_q <= src_x_q + 1'b1;
                 end
@@ -153,7 +164,7 @@ module tme_win_fetch
   assign alloc_ctu_x_o = src_x_q;
   assign alloc_ctu_y_o = src_y_q;
 
-  assign src_valid_o = (src_state_q == SrcQp || src_state_q == SrcRows) && !stop_i;
+  assign src_valid_o = src_state_q == SrcQp || src_state_q == SrcRows;
 
   always_comb begin
     src_o = '0;
@@ -193,10 +204,10 @@ module tme_win_fetch
   logic field_take;
 
   assign first_block_row = {field_y_q, 2'd0} + 8'd1;
-  assign last_block_row = ({field_y_q, 2'd0} + 8'd3 >= job_i.block_rows) ?
-      job_i.block_rows - 1'b1 : {field_y_q, 2'd0} + 8'd3;
-  assign field_any = job_i.temporal && first_block_row < job_i.block_rows;
-  assign entries_left = job_i.block_cols - {1'b0, field_x_q, 2'd0};
+  assign last_block_row = ({field_y_q, 2'd0} + 8'd3 >= job_q.block_rows) ?
+      job_q.block_rows - 1'b1 : {field_y_q, 2'd0} + 8'd3;
+  assign field_any = job_q.temporal && first_block_row < job_q.block_rows;
+  assign entries_left = job_q.block_cols - {1'b0, field_x_q, 2'd0};
   assign field_bytes = ((entries_left > 9'd4) ? 8'd4 : entries_left[7:0]) * 8'(EntryBytes);
   assign field_take = field_state_q == FieldCtu && fielded_q != allocated_q;
 
@@ -232,7 +243,7 @@ module tme_win_fetch
         block_row_q <= first_block_row;
         block_last_q <= last_block_row;
         field_row_q <= '0;
-        field_addr_q <= field_ctu_addr_q + job_i.fin_stride + AxiAddrBits'({field_x_q, 6'd0});
+        field_addr_q <= field_ctu_addr_q + job_q.fin_stride + AxiAddrBits'({field_x_q, 6'd0});
         field_beats_q <= 5'((field_bytes + 8'(BusBytes - 1)) >> BusLog);
         if (field_any) field_state_q <= FieldRows;
       end
@@ -240,15 +251,15 @@ module tme_win_fetch
       if (field_state_q == FieldRows && field_ready_i) begin
         block_row_q  <= block_row_q + 1'b1;
         field_row_q  <= field_row_q + 1'b1;
-        field_addr_q <= field_addr_q + job_i.fin_stride;
+        field_addr_q <= field_addr_q + job_q.fin_stride;
         if (block_row_q == block_last_q) field_state_q <= FieldCtu;
       end
 
       if (field_next_ctu) begin
-        if (7'(field_x_q) == job_i.ctu_cols - 1'b1) begin
+        if (7'(field_x_q) == job_q.ctu_cols - 1'b1) begin
           field_x_q <= '0;
           field_y_q <= field_y_q + 1'b1;
-          field_ctu_addr_q <= field_ctu_addr_q + (job_i.fin_stride << 2);
+          field_ctu_addr_q <= field_ctu_addr_q + (job_q.fin_stride << 2);
         end else begin
           field_x_q <= field_x_q + 1'b1;
         end
@@ -259,26 +270,26 @@ module tme_win_fetch
   assign no_field_o = field_take && !field_any && !start_i && !stop_i;
   assign no_field_buffer_o = fielded_q[0];
 
-  assign field_valid_o = field_state_q == FieldRows && !stop_i;
+  assign field_valid_o = field_state_q == FieldRows;
   assign field_o.addr = field_addr_q;
   assign field_o.beats = field_beats_q;
   assign field_o.tag = 16'({block_row_q == block_last_q, field_row_q, field_buffer_q});
 
   // The job carries more than the fetch reads
   logic unused_job;
-  assign unused_job = ^job_i;
+  assign unused_job = ^job_q;
 
   // Checks
   a_src_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i || start_i)
-                   src_valid_o && !src_ready_i |=> src_valid_o && $stable(
+                   src_valid_o && !src_ready_i && !stop_i |=> src_valid_o && $stable(
       src_o
   ))
   else $error("tme_win_fetch: source request changed before it was taken");
 
   a_field_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i || start_i)
-                   field_valid_o && !field_ready_i |=> field_valid_o && $stable(
+                   field_valid_o && !field_ready_i && !stop_i |=> field_valid_o && $stable(
       field_o
   ))
   else $error("tme_win_fetch: field request changed before it was taken");
