@@ -172,7 +172,13 @@ asserts that every read is granted in its own cycle.
 Each source bank has a read port and a write port and holds its rows of both
 buffers. There is one bank per refinement reader, rounded up to a power of two
 (eight in the large build, one in the small one). Source row r of buffer b is
-placed in bank r modulo that count, at entry b x 64 / count + r / count. A
+placed in bank r modulo that count, at entry b x 64 / count + r / count. Source
+reads follow the reference reads. Each reader presents its next row a cycle
+ahead (``fme_src_next_*``), and we register its bank, its bank entry and
+whether a reader before it asks for the same bank in the same cycle, so the
+grant is again an AND of registers. The first reader of a bank wins, which is
+the fixed order of lane 0 slot 0 first. In the block this never refuses a read,
+because every loader owns a different source bank in each cycle. A
 landing row always takes the write port of its bank, and the bottom fill of a
 buffer waits a cycle when a landing row or the other buffer's fill writes the
 same bank. The writer of a strip or of a source buffer never meets a reader,
@@ -216,14 +222,18 @@ is in.
      - Grant in the cycle of the request, when its strips had landed a cycle
        earlier and no request of a lower slot whose strips had landed asks for
        the same bank of a shared strip. Samples a cycle after the grant
+   * - fme_src_next_en_i[lane][slot], fme_src_next_y_i
+     - in
+     - The source request that the slot will make in the next cycle
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
-       Columns past 63 read column 63
+       Columns past 63 read column 63. The request must be the one presented
+       on ``fme_src_next_*`` in the cycle before
    * - fme_src_gnt_o, fme_src_data_o
      - out
      - Grant in the cycle of the request, lane 0 slot 0 first among requests
-       whose bank is free. Samples a cycle after the grant
+       for the same bank. Samples a cycle after the grant
    * - idle_o
      - out
      - No fetch in progress
@@ -690,6 +700,10 @@ Ports
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
      - 8 source samples of the CTU from (x, y), a cycle after the grant
+   * - src_next_en_o[S], src_next_y_o
+     - out
+     - The source request of the next cycle, which does not depend on this
+       cycle's grants
    * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
      - out, in, out, out
      - Final-prediction stream to tme_bi

@@ -41,6 +41,8 @@ module tme_fme_load
     output logic signed [         13:0]           ref_rd_x_o,
     output logic signed [         13:0]           ref_rd_y_o,
     input  logic        [PatchSide-1:0][Bits-1:0] ref_rd_data_i,
+    output logic                                  src_next_en_o,
+    output logic        [          5:0]           src_next_y_o,
     output logic                                  src_rd_en_o,
     input  logic                                  src_rd_gnt_i,
     output logic        [          5:0]           src_rd_x_o,
@@ -336,6 +338,16 @@ module tme_fme_load
     if (clear_i) ref_next_en_o = 1'b0;
   end
 
+  // Next source read, presented a cycle ahead in the same way. The next row is always the bank
+  // after this one, so it does not depend on this cycle's grant.
+  logic [5:0] next_desc_y;
+  logic [2:0] next_src_row;
+
+  assign next_desc_y   = fresh ? ahead_q.y : desc_q.y;
+  assign next_src_row  = 3'(phase_i) + 3'd1 + 3'(Lane * Slots + Slot) - next_desc_y[2:0];
+  assign src_next_y_o  = next_desc_y + 6'(next_src_row);
+  assign src_next_en_o = !clear_i && (fresh ? fresh_live : reading && !src_done_q[next_src_row]);
+
   // Rows land a cycle after their grant, and the patch is written once its last row is in
   logic ref_valid_q;
   logic src_valid_q;
@@ -392,6 +404,14 @@ module tme_fme_load
       ref_next_y_o
   )))
   else $error("tme_fme_load: reference read other than the one presented");
+
+  a_next_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) src_rd_en_o == $past(
+      src_next_en_o
+  ) && (src_rd_en_o -> src_rd_y_o == $past(
+      src_next_y_o
+  )))
+  else $error("tme_fme_load: source read other than the one presented");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)

@@ -113,6 +113,8 @@ module tme_top
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_ref_y;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_ref_gnt;
   logic         [               Lanes-1:0][   FmeSlots-1:0][15:0][Bits-1:0] fme_ref_data;
+  logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_src_next_en;
+  logic         [               Lanes-1:0][   FmeSlots-1:0][ 5:0]           fme_src_next_y;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_src_en;
   logic         [               Lanes-1:0][   FmeSlots-1:0][ 5:0]           fme_src_x;
   logic         [               Lanes-1:0][   FmeSlots-1:0][ 5:0]           fme_src_y;
@@ -243,6 +245,8 @@ module tme_top
       .fme_ctu_y_i     (fme_ctu_y),
       .fme_ref_gnt_o   (fme_ref_gnt),
       .fme_ref_data_o  (fme_ref_data),
+      .fme_src_next_en_i(fme_src_next_en),
+      .fme_src_next_y_i (fme_src_next_y),
       .fme_src_en_i    (fme_src_en),
       .fme_src_x_i     (fme_src_x),
       .fme_src_y_i     (fme_src_y),
@@ -436,6 +440,8 @@ module tme_top
         .ref_rd_x_o   (fme_ref_x[lane]),
         .ref_rd_y_o   (fme_ref_y[lane]),
         .ref_rd_data_i(fme_ref_data[lane]),
+        .src_next_en_o(fme_src_next_en[lane]),
+        .src_next_y_o (fme_src_next_y[lane]),
         .src_rd_en_o  (fme_src_en[lane]),
         .src_rd_gnt_i (fme_src_gnt[lane]),
         .src_rd_x_o   (fme_src_x[lane]),

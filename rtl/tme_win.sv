@@ -46,6 +46,8 @@ module tme_win
     input logic [Cfg.Lanes-1:0][5:0] fme_ctu_y_i,
     output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_gnt_o,
     output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][15:0][Cfg.SampleBits-1:0] fme_ref_data_o,
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_src_next_en_i,
+    input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] fme_src_next_y_i,
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_src_en_i,
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] fme_src_x_i,
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] fme_src_y_i,
@@ -107,6 +109,8 @@ module tme_win
   logic [1:0][5:0] buffer_ctu_x;
   logic [1:0][5:0] buffer_ctu_y;
   logic [SrcReaders-1:0][CtuSize-1:0][Cfg.SampleBits-1:0] src_read_data;
+  logic [SrcReaders-1:0] src_next;
+  logic [SrcReaders-1:0][5:0] src_next_row;
   logic [SrcReaders-1:0] src_read;
   logic [SrcReaders-1:0][5:0] src_read_row;
   logic [SrcReaders-1:0] src_read_gnt;
@@ -160,6 +164,8 @@ module tme_win
       .temporal_o       (buffer_temporal),
       .ctu_x_o          (buffer_ctu_x),
       .ctu_y_o          (buffer_ctu_y),
+      .rd_next_en_i     (src_next),
+      .rd_next_row_i    (src_next_row),
       .rd_en_i          (src_read),
       .rd_buffer_i      (fme_src_buffer_i),
       .rd_row_i         (src_read_row),
@@ -173,6 +179,8 @@ module tme_win
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int slot = 0; slot < FmeSlots; slot++) begin
+        src_next[lane*FmeSlots+slot] = fme_src_next_en_i[lane][slot];
+        src_next_row[lane*FmeSlots+slot] = fme_src_next_y_i[lane][slot];
         src_read[lane*FmeSlots+slot] = fme_src_en_i[lane][slot];
         src_read_row[lane*FmeSlots+slot] = fme_src_y_i[lane][slot];
         fme_src_gnt_o[lane][slot] = src_read_gnt[lane*FmeSlots+slot];

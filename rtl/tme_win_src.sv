@@ -3,9 +3,10 @@
 // edge as they land, and the rows below the picture are filled with the last
 // one afterwards. A buffer is ready once its source, QP and field are in.
 // Rows are interleaved over two-port banks, one bank per reader rounded up to a
-// power of two, and both buffers share each bank. The refinement readers are
-// granted in fixed order on the read port as long as the bank of their row is
-// free, and the writer only fills the buffer that is not read.
+// power of two, and both buffers share each bank. Each reader presents its next
+// row a cycle ahead, and we register its bank and whether a reader before it
+// asks for the same bank, so the grant on the read port is an AND of registers.
+// The writer only fills the buffer that is not read.
 module tme_win_src
   import tme_pkg::*;
 #(
@@ -42,6 +43,8 @@ module tme_win_src
     output logic      [1:0][         5:0] ctu_y_o,
 
     // Read ports, one row a cycle after the grant
+    input  logic [Readers-1:0]                                  rd_next_en_i,
+    input  logic [Readers-1:0][        5:0]                     rd_next_row_i,
     input  logic [Readers-1:0]                                  rd_en_i,
     input  logic                                                rd_buffer_i,
     input  logic [Readers-1:0][        5:0]                     rd_row_i,
@@ -265,27 +268,68 @@ module tme_win_src
     return BankAddrBits'(row >> BankBits);
   endfunction
 
-  // Read grants
+  // Lookup of the next reads. A reader is blocked when a reader before it asks for its bank,
+  // which equals the grant in fixed order, since a reader refused for a bank leaves that bank to
+  // an earlier reader of it.
+  logic [Readers-1:0] next_blocked;
+
+  always_comb begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      next_blocked[reader] = 1'b0;
+      for (int other = 0; other < reader; other++) begin
+        if (rd_next_en_i[other] && row_bank(
+                rd_next_row_i[other]
+            ) == row_bank(
+                rd_next_row_i[reader]
+            )) begin
+          next_blocked[reader] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [Readers-1:0] en_q;
+  logic [Readers-1:0] blocked_q;
+  logic [Readers-1:0][Banks-1:0] claim_q;
+  logic [Readers-1:0][BankSelBits-1:0] bank_q;
+  logic [Readers-1:0][BankAddrBits-1:0] addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q <= '0;
+      blocked_q <= '0;
+      claim_q <= '0;
+    end else begin
+      en_q <= rd_next_en_i;
+      blocked_q <= next_blocked;
+      for (int reader = 0; reader < Readers; reader++) begin
+        claim_q[reader] <= Banks'(1) << row_bank(rd_next_row_i[reader]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int reader = 0; reader < Readers; reader++) begin
+      bank_q[reader] <= row_bank(rd_next_row_i[reader]);
+      addr_q[reader] <= row_addr(rd_next_row_i[reader]);
+    end
+  end
+
+  // Grants and RAM reads
   logic [Banks-1:0] read_bank;
   logic [Banks-1:0][BankAddrBits-1:0] read_addr;
 
-  // A reader is granted when no reader before it asks for its bank. This equals the grant in
-  // fixed order, since a reader refused for a bank leaves that bank to an earlier reader of it.
+  assign rd_gnt_o = en_q & ~blocked_q;
+
   always_comb begin
     read_bank = '0;
     read_addr = '0;
     for (int reader = 0; reader < Readers; reader++) begin
-      rd_gnt_o[reader] = rd_en_i[reader];
-      for (int other = 0; other < reader; other++) begin
-        if (rd_en_i[other] && row_bank(rd_row_i[other]) == row_bank(rd_row_i[reader])) begin
-          rd_gnt_o[reader] = 1'b0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (rd_gnt_o[reader] && claim_q[reader][bank]) begin
+          read_bank[bank] = 1'b1;
+          read_addr[bank] = read_addr[bank] | addr_q[reader];
         end
-      end
-    end
-    for (int reader = 0; reader < Readers; reader++) begin
-      if (rd_gnt_o[reader]) begin
-        read_bank[row_bank(rd_row_i[reader])] = 1'b1;
-        read_addr[row_bank(rd_row_i[reader])] |= row_addr(rd_row_i[reader]);
       end
     end
   end
@@ -356,7 +400,7 @@ module tme_win_src
 
   always_ff @(posedge clk_i) begin
     for (int reader = 0; reader < Readers; reader++) begin
-      if (rd_gnt_o[reader]) rd_bank_q[reader] <= row_bank(rd_row_i[reader]);
+      if (rd_gnt_o[reader]) rd_bank_q[reader] <= bank_q[reader];
     end
   end
 
@@ -367,6 +411,23 @@ module tme_win_src
   end
 
   // Checks
+  for (genvar reader = 0; reader < Readers; reader++) begin : g_check
+    a_presented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_en_i[reader] == en_q[reader] &&
+                     (rd_en_i[reader] -> rd_row_i[reader] == $past(
+        rd_next_row_i[reader]
+    )))
+    else $error("tme_win_src: reader %0d reads other than it presented", reader);
+
+    for (genvar other = 0; other < reader; other++) begin : g_pair
+      a_banks_apart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       rd_gnt_o[reader] && rd_gnt_o[other] |-> bank_q[reader] != bank_q[other])
+      else $error("tme_win_src: readers %0d and %0d granted on one bank", other, reader);
+    end
+  end
+
   a_read_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i != '0 |-> src_in_q[rd_buffer_i])
   else $error("tme_win_src: read of buffer %0d before its source is in", rd_buffer_i);

@@ -133,6 +133,8 @@ module tb_fme #(
       .ref_rd_x_o   (ref_rd_x),
       .ref_rd_y_o   (ref_rd_y),
       .ref_rd_data_i(ref_rd_data),
+      .src_next_en_o(),
+      .src_next_y_o (),
       .src_rd_en_o  (src_rd_en),
       .src_rd_gnt_i (src_rd_gnt),
       .src_rd_x_o   (src_rd_x),

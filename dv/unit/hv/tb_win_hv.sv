@@ -60,6 +60,8 @@ module tb_win_hv #(
   logic [Lanes-1:0] hv_valid;
   hv_beat_t hv_beat;
   logic search_done = 1'b0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] src_next_en = '0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] src_next_y = '0;
   logic [Lanes-1:0][Cfg.FmeRate/64-1:0] src_en = '0;
   logic [Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] src_x = '0;
   logic [Lanes-1:0][Cfg.FmeRate/64-1:0][5:0] src_y = '0;
@@ -81,42 +83,44 @@ module tb_win_hv #(
   tme_win #(
       .Cfg(Cfg)
   ) u_win (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .job_i           (job),
-      .job_start_i     (job_start),
-      .abort_i         (abort),
-      .rd_req_valid_o  (req_valid),
-      .rd_req_ready_i  (req_ready),
-      .rd_req_o        (req),
-      .rd_beat_valid_i (beat_valid),
-      .rd_beat_i       (beat),
-      .fetch_valid_o   (fetch_valid),
-      .fetch_ready_i   (fetch_ready),
-      .fetch_o         (fetch),
-      .mark_valid_o    (mark_valid),
-      .mark_o          (mark),
-      .hv_beat_valid_o (hv_valid),
-      .hv_beat_o       (hv_beat),
-      .search_done_i   (search_done),
-      .refine_done_i   (window_done),
-      .window_done_i   (window_done),
-      .fme_next_en_i   ('0),
-      .fme_next_x_i    ('0),
-      .fme_next_y_i    ('0),
-      .fme_ref_en_i    ('0),
-      .fme_ref_x_i     ('0),
-      .fme_ref_y_i     ('0),
-      .fme_ctu_y_i     ('0),
-      .fme_ref_gnt_o   (),
-      .fme_ref_data_o  (),
-      .fme_src_en_i    (src_en),
-      .fme_src_x_i     (src_x),
-      .fme_src_y_i     (src_y),
-      .fme_src_buffer_i(src_buffer),
-      .fme_src_gnt_o   (src_gnt),
-      .fme_src_data_o  (src_data),
-      .idle_o          (idle)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .job_i            (job),
+      .job_start_i      (job_start),
+      .abort_i          (abort),
+      .rd_req_valid_o   (req_valid),
+      .rd_req_ready_i   (req_ready),
+      .rd_req_o         (req),
+      .rd_beat_valid_i  (beat_valid),
+      .rd_beat_i        (beat),
+      .fetch_valid_o    (fetch_valid),
+      .fetch_ready_i    (fetch_ready),
+      .fetch_o          (fetch),
+      .mark_valid_o     (mark_valid),
+      .mark_o           (mark),
+      .hv_beat_valid_o  (hv_valid),
+      .hv_beat_o        (hv_beat),
+      .search_done_i    (search_done),
+      .refine_done_i    (window_done),
+      .window_done_i    (window_done),
+      .fme_next_en_i    ('0),
+      .fme_next_x_i     ('0),
+      .fme_next_y_i     ('0),
+      .fme_ref_en_i     ('0),
+      .fme_ref_x_i      ('0),
+      .fme_ref_y_i      ('0),
+      .fme_ctu_y_i      ('0),
+      .fme_ref_gnt_o    (),
+      .fme_ref_data_o   (),
+      .fme_src_next_en_i(src_next_en),
+      .fme_src_next_y_i (src_next_y),
+      .fme_src_en_i     (src_en),
+      .fme_src_x_i      (src_x),
+      .fme_src_y_i      (src_y),
+      .fme_src_buffer_i (src_buffer),
+      .fme_src_gnt_o    (src_gnt),
+      .fme_src_data_o   (src_data),
+      .idle_o           (idle)
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -559,44 +563,97 @@ module tb_win_hv #(
   endtask
 
   // Full-precision source of a CTU as refinement reads it, through the port of lane 0 slot 0.
-  // Columns past the picture take its last column and rows below it its last row.
+  // Columns past the picture take its last column and rows below it its last row. Where there is
+  // more than one reader, the last one reads random rows beside it, and is refused exactly when
+  // its row falls in the bank of the first reader's row.
+  localparam int SrcReaders = Lanes * (Cfg.FmeRate / 64);
+  localparam int SrcBanks = 2 ** $clog2(SrcReaders);
+  localparam int OtherLane = Lanes - 1;
+  localparam int OtherSlot = Cfg.FmeRate / 64 - 1;
+  localparam int SourceReads = 64 * 8;
   int source_checked = 0;
+  int other_granted = 0;
+  int other_refused = 0;
 
-  task automatic check_source(int k);
+  function automatic bit source_ok(int k, int reader_lane, int reader_slot, int x, int y);
     int cx;
     int cy;
     cx = k % cols;
     cy = k / cols;
+    for (int sample = 0; sample < 8; sample ++) begin
+      int column;
+      logic [Cfg.SampleBits-1:0] want;
+      column = min2(64 * cx + min2(x + sample, 63), width - 1);
+      want   = Cfg.SampleBits'(src_pic[min2(64*cy+y, height-1)*width+column]);
+      if (src_data[reader_lane][reader_slot][sample] !== want) begin
+        if (errors < MaxReports) begin
+          $error(
+              "cycle %0d: CTU %0d source (%0d, %0d) sample %0d of reader %0d.%0d: expected %0h seen %0h",
+              cycle, k, x, y, sample, reader_lane, reader_slot, want,
+              src_data[reader_lane][reader_slot][sample]);
+        end
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_source(int k);
+    int other_y  [SourceReads+1];
+    bit other_on;
+    other_on = SrcReaders > 1;
+    foreach (other_y[i]) other_y[i] = $urandom_range(63);
     src_buffer = 1'(k);
-    for (int index = 0; index < 64 * 8; index++) begin
+    src_next_en[0][0] = 1'b1;
+    src_next_y[0][0] = '0;
+    if (other_on) begin
+      src_next_en[OtherLane][OtherSlot] = 1'b1;
+      src_next_y[OtherLane][OtherSlot]  = 6'(other_y[0]);
+    end
+    @(negedge clk);
+    for (int index = 0; index < SourceReads; index++) begin
       int y;
       int x;
+      bit other_want;
+      bit other_gnt;
       y = index / 8;
       x = 8 * (index % 8) + ((index % 8 == 7) ? 4 : 0);
       src_en[0][0] = 1'b1;
       src_x[0][0] = 6'(x);
       src_y[0][0] = 6'(y);
+      src_next_en[0][0] = index + 1 < SourceReads;
+      src_next_y[0][0] = 6'((index + 1) / 8);
+      other_want = 1'b0;
+      if (other_on) begin
+        src_en[OtherLane][OtherSlot] = 1'b1;
+        src_x[OtherLane][OtherSlot] = 6'(63 - x);
+        src_y[OtherLane][OtherSlot] = 6'(other_y[index]);
+        src_next_en[OtherLane][OtherSlot] = index + 1 < SourceReads;
+        src_next_y[OtherLane][OtherSlot] = 6'(other_y[index+1]);
+        other_want = other_y[index] % SrcBanks != y % SrcBanks;
+      end
       #1;
       if (src_gnt[0][0] !== 1'b1) begin
         errors++;
         $error("cycle %0d: source read of CTU %0d not granted", cycle, k);
       end
+      other_gnt = other_on && src_gnt[OtherLane][OtherSlot] === 1'b1;
+      if (other_on && src_gnt[OtherLane][OtherSlot] !== other_want) begin
+        errors++;
+        $error("cycle %0d: source read of row %0d beside row %0d: grant %b, expected %b", cycle,
+               other_y[index], y, src_gnt[OtherLane][OtherSlot], other_want);
+      end
       @(negedge clk);
-      for (int sample = 0; sample < 8; sample ++) begin
-        int column;
-        logic [Cfg.SampleBits-1:0] want;
-        column = min2(64 * cx + min2(x + sample, 63), width - 1);
-        want   = Cfg.SampleBits'(src_pic[min2(64*cy+y, height-1)*width+column]);
-        if (src_data[0][0][sample] !== want) begin
-          errors++;
-          if (errors <= MaxReports) begin
-            $error("cycle %0d: CTU %0d source (%0d, %0d) sample %0d: expected %0h seen %0h", cycle,
-                   k, x, y, sample, want, src_data[0][0][sample]);
-          end
-        end
+      if (!source_ok(k, 0, 0, x, y)) errors++;
+      if (other_gnt) begin
+        other_granted++;
+        if (!source_ok(k, OtherLane, OtherSlot, 63 - x, other_y[index])) errors++;
+      end else if (other_on) begin
+        other_refused++;
       end
       source_checked++;
       src_en[0][0] = 1'b0;
+      src_en[OtherLane][OtherSlot] = 1'b0;
     end
   endtask
 
@@ -855,6 +912,13 @@ module tb_win_hv #(
     if (checked == 0 || source_checked == 0) begin
       errors++;
       $error("nothing was checked");
+    end
+    if (SrcReaders > 1) begin
+      $display("second source reader granted %0d, refused %0d", other_granted, other_refused);
+      if (other_granted == 0 || other_refused == 0) begin
+        errors++;
+        $error("the second source reader was not both granted and refused");
+      end
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
