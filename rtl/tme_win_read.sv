@@ -98,13 +98,44 @@ module tme_win_read
         6'((strip < 0) ? 9'sd0 : (strip > $signed({2'b00, last})) ? $signed({2'b00, last}) : strip);
   endfunction
 
+  // Two strips clamp to the same one when they are equal, both at or before strip 0, both at or
+  // past the last strip, or the picture has one strip. We test this on the unclamped strips,
+  // because the clamp ahead of a compare is the longest path from the presented read.
+  function automatic logic same_strip(logic signed [8:0] a, logic a_low, logic a_high,
+                                      logic signed [8:0] b, logic b_low, logic b_high,
+                                      logic single);
+    return a == b || (a_low && b_low) || (a_high && b_high) || single;
+  endfunction
+
+  // Ready slots of this CTU row, and those that hold the first or the last strip
+  logic [Slots-1:0] slot_here;
+  logic [Slots-1:0] slot_inside;
+  logic [Slots-1:0] slot_first;
+  logic [Slots-1:0] slot_last;
+  logic single_strip;
+
+  assign single_strip = last_strip_q == '0;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_here[slot]   = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i;
+      slot_inside[slot] = {1'b0, slot_strip_i[slot]} <= last_strip_q;
+      slot_first[slot]  = slot_strip_i[slot] == '0;
+      slot_last[slot]   = {1'b0, slot_strip_i[slot]} == last_strip_q;
+    end
+  end
+
   // Lookup of the next reads. A read is blocked when a requester before it asks for the same bank
   // of a shared strip, whether or not that requester is granted itself, so the grant needs no
   // chain through the requesters.
+  logic signed [Requesters-1:0][8:0] left_raw;
+  logic signed [Requesters-1:0][8:0] right_raw;
+  logic [Requesters-1:0] left_low;
+  logic [Requesters-1:0] left_high;
+  logic [Requesters-1:0] right_low;
+  logic [Requesters-1:0] right_high;
   logic [Requesters-1:0][Slots-1:0] left_slot;
   logic [Requesters-1:0][Slots-1:0] right_slot;
-  logic [Requesters-1:0][5:0] left_strip;
-  logic [Requesters-1:0][5:0] right_strip;
   logic [Requesters-1:0][RowBits-1:0] bank_index;
   logic [Requesters-1:0][Banks-1:0] bank;
   logic [Requesters-1:0][BankRowBits-1:0] bank_row;
@@ -117,22 +148,25 @@ module tme_win_read
     for (int req = 0; req < Requesters; req++) begin
       logic signed [14:0] x;
       logic signed [14:0] y;
-      logic signed [8:0] left_raw;
-      logic signed [8:0] right_raw;
       logic signed [14:0] row;
       logic below;
       logic beyond;
 
       x = 15'($signed(next_x_i[req]));
-      left_raw = 9'(x >>> ColumnBits);
-      right_raw = left_raw + ((x[ColumnBits-1:0] > ColumnBits'(StripCols - Samples)) ? 9'sd1 : 9'sd0);
-      left_strip[req] = clamp_strip(left_raw, last_strip_q);
-      right_strip[req] = clamp_strip(right_raw, last_strip_q);
+      left_raw[req] = 9'(x >>> ColumnBits);
+      right_raw[req] = left_raw[req] +
+          ((x[ColumnBits-1:0] > ColumnBits'(StripCols - Samples)) ? 9'sd1 : 9'sd0);
+      left_low[req] = $signed(left_raw[req]) <= 0;
+      left_high[req] = $signed(left_raw[req]) >= $signed({2'b00, last_strip_q});
+      right_low[req] = $signed(right_raw[req]) <= 0;
+      right_high[req] = $signed(right_raw[req]) >= $signed({2'b00, last_strip_q});
       for (int slot = 0; slot < Slots; slot++) begin
-        logic here;
-        here = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i;
-        left_slot[req][slot] = here && slot_strip_i[slot] == left_strip[req];
-        right_slot[req][slot] = here && slot_strip_i[slot] == right_strip[req];
+        left_slot[req][slot] = slot_here[slot] &&
+            ((slot_inside[slot] && left_raw[req] == $signed({3'b000, slot_strip_i[slot]})) ||
+             (left_low[req] && slot_first[slot]) || (left_high[req] && slot_last[slot]));
+        right_slot[req][slot] = slot_here[slot] &&
+            ((slot_inside[slot] && right_raw[req] == $signed({3'b000, slot_strip_i[slot]})) ||
+             (right_low[req] && slot_first[slot]) || (right_high[req] && slot_last[slot]));
       end
       found[req] = |left_slot[req] && |right_slot[req];
 
@@ -156,9 +190,39 @@ module tme_win_read
     for (int req = 0; req < Requesters; req++) begin
       blocked[req] = 1'b0;
       for (int other = 0; other < req; other++) begin
-        if (next_en_i[other] && found[other] && bank_index[other] == bank_index[req] &&
-            (left_strip[other] == left_strip[req] || left_strip[other] == right_strip[req] ||
-             right_strip[other] == left_strip[req] || right_strip[other] == right_strip[req])) begin
+        if (next_en_i[other] && found[other] && bank_index[other] == bank_index[req] && (same_strip(
+                left_raw[other],
+                left_low[other],
+                left_high[other],
+                left_raw[req],
+                left_low[req],
+                left_high[req],
+                single_strip
+            ) || same_strip(
+                left_raw[other],
+                left_low[other],
+                left_high[other],
+                right_raw[req],
+                right_low[req],
+                right_high[req],
+                single_strip
+            ) || same_strip(
+                right_raw[other],
+                right_low[other],
+                right_high[other],
+                left_raw[req],
+                left_low[req],
+                left_high[req],
+                single_strip
+            ) || same_strip(
+                right_raw[other],
+                right_low[other],
+                right_high[other],
+                right_raw[req],
+                right_low[req],
+                right_high[req],
+                single_strip
+            ))) begin
           blocked[req] = 1'b1;
         end
       end
@@ -278,7 +342,42 @@ module tme_win_read
     end
   end
 
-  // Checks
+  // Checks. The lookup must match one that clamps the strips first.
+  logic [Requesters-1:0][Slots-1:0] left_clamped;
+  logic [Requesters-1:0][Slots-1:0] right_clamped;
+  logic [Requesters-1:0] found_clamped;
+  logic [Requesters-1:0] blocked_clamped;
+
+  always_comb begin
+    logic [Requesters-1:0][5:0] left_strip;
+    logic [Requesters-1:0][5:0] right_strip;
+    for (int req = 0; req < Requesters; req++) begin
+      left_strip[req]  = clamp_strip(left_raw[req], last_strip_q);
+      right_strip[req] = clamp_strip(right_raw[req], last_strip_q);
+      for (int slot = 0; slot < Slots; slot++) begin
+        left_clamped[req][slot]  = slot_here[slot] && slot_strip_i[slot] == left_strip[req];
+        right_clamped[req][slot] = slot_here[slot] && slot_strip_i[slot] == right_strip[req];
+      end
+      found_clamped[req] = |left_clamped[req] && |right_clamped[req];
+    end
+    for (int req = 0; req < Requesters; req++) begin
+      blocked_clamped[req] = 1'b0;
+      for (int other = 0; other < req; other++) begin
+        if (next_en_i[other] && found_clamped[other] && bank_index[other] == bank_index[req] &&
+            (left_strip[other] == left_strip[req] || left_strip[other] == right_strip[req] ||
+             right_strip[other] == left_strip[req] || right_strip[other] == right_strip[req])) begin
+          blocked_clamped[req] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   left_slot == left_clamped && right_slot == right_clamped &&
+                   blocked == blocked_clamped)
+  else $error("tme_win_read: strip lookup differs from the clamped lookup");
+
   a_bounds_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_en_i != '0 |-> $stable(
       width_i
