@@ -94,7 +94,9 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
      - Meaning
    * - req_valid_i[4], req_ready_o[4], req_i[4]
      - in, out, in
-     - ``rd_req_t``: byte address, beats at full bus width (1 to 16), tag
+     - ``rd_req_t``: byte address, beats at full bus width (1 to 16), tag.
+       A request holds until it is taken, except that it may be dropped in
+       the cycle of ``drop_i``
    * - beat_valid_o[4], beat_o
      - out
      - ``rd_beat_t`` of the beat returned this cycle, at most one stream valid.
@@ -131,6 +133,12 @@ it when the CTU's record has been sent). A source buffer is released by
 ``search_done_i`` and ``refine_done_i`` together, so the source of CTU n+1 can
 land while the record of CTU n-1 is still being sent.
 
+The fetch and the strip walks copy the job fields they use at the job start,
+so their address adders start at registers, and tme_win asserts that
+``job_i`` holds while the job runs. An abort stops the walks at the next edge,
+so a read request can still be valid in the cycle of ``abort_i``. tme_rd drops
+whatever it takes in that cycle, because its ``drop_i`` is the same pulse.
+
 Refinement reads the full-precision rings and the source buffers through ports
 that grant a request when its RAM bank is free that cycle. Every strip slot of
 a ring has Cfg.FmeRate / 64 one-port banks (four in the large build, one in the
@@ -164,7 +172,13 @@ asserts that every read is granted in its own cycle.
 Each source bank has a read port and a write port and holds its rows of both
 buffers. There is one bank per refinement reader, rounded up to a power of two
 (eight in the large build, one in the small one). Source row r of buffer b is
-placed in bank r modulo that count, at entry b x 64 / count + r / count. A
+placed in bank r modulo that count, at entry b x 64 / count + r / count. Source
+reads follow the reference reads. Each reader presents its next row a cycle
+ahead (``fme_src_next_*``), and we register its bank, its bank entry and
+whether a reader before it asks for the same bank in the same cycle, so the
+grant is again an AND of registers. The first reader of a bank wins, which is
+the fixed order of lane 0 slot 0 first. In the block this never refuses a read,
+because every loader owns a different source bank in each cycle. A
 landing row always takes the write port of its bank, and the bottom fill of a
 buffer waits a cycle when a landing row or the other buffer's fill writes the
 same bank. The writer of a strip or of a source buffer never meets a reader,
@@ -208,14 +222,18 @@ is in.
      - Grant in the cycle of the request, when its strips had landed a cycle
        earlier and no request of a lower slot whose strips had landed asks for
        the same bank of a shared strip. Samples a cycle after the grant
+   * - fme_src_next_en_i[lane][slot], fme_src_next_y_i
+     - in
+     - The source request that the slot will make in the next cycle
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
-       Columns past 63 read column 63
+       Columns past 63 read column 63. The request must be the one presented
+       on ``fme_src_next_*`` in the cycle before
    * - fme_src_gnt_o, fme_src_data_o
      - out
      - Grant in the cycle of the request, lane 0 slot 0 first among requests
-       whose bank is free. Samples a cycle after the grant
+       for the same bank. Samples a cycle after the grant
    * - idle_o
      - out
      - No fetch in progress
@@ -700,6 +718,10 @@ Ports
        (rows 64 to 67 of a 16x4 PU at y = 60) reads the top rows of the same
        buffer. Those samples only fill 4x4 blocks outside the PU, which are
        masked
+   * - src_next_en_o[S], src_next_y_o
+     - out
+     - The source request of the next cycle, which does not depend on this
+       cycle's grants
    * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
      - out, in, out, out
      - Final-prediction stream to tme_bi
