@@ -24,17 +24,24 @@ module tme_fme_satd
   typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
 
   // Residual clip level, four times the 8-bit level at 10 bits and none at 0. The job's fields
-  // hold for the whole job, so the level is registered ahead of its use.
-  logic [11:0] limit_q;
-  logic        clipping_q;
+  // hold for the whole job, so the level is registered ahead of its use. Each row of the block
+  // gets its own kept copy of the level and its negation, because one register driving all 128
+  // compares was the slowest path of the large build.
+  (* keep *)logic [BlockSide-1:0][11:0] limit_q;
+  (* keep *)logic [BlockSide-1:0][12:0] floor_q;
+  (* keep *)logic [BlockSide-1:0]       clipping_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q <= '0;
-      clipping_q <= 1'b0;
+      floor_q <= '0;
+      clipping_q <= '0;
     end else begin
-      limit_q <= bit10_i ? {2'b00, clip_i, 2'b00} : {4'd0, clip_i};
-      clipping_q <= clip_i != '0;
+      for (int row = 0; row < BlockSide; row++) begin
+        limit_q[row] <= bit10_i ? {2'b00, clip_i, 2'b00} : {4'd0, clip_i};
+        floor_q[row] <= -(bit10_i ? {3'b000, clip_i, 2'b00} : {5'd0, clip_i});
+        clipping_q[row] <= clip_i != '0;
+      end
     end
   end
 
@@ -67,8 +74,11 @@ module tme_fme_satd
           m[row][col] = covered ? coef_t'($signed({1'b0, src_i[row][col]})) -
               coef_t'($signed({1'b0, pred_i[row][col]})) : '0;
           sad[row] += 13'(m[row][col] < 0 ? -m[row][col] : m[row][col]);
-          if (clipping_q && m[row][col] > coef_t'(limit_q)) m[row][col] = coef_t'(limit_q);
-          else if (clipping_q && m[row][col] < -coef_t'(limit_q)) m[row][col] = -coef_t'(limit_q);
+          if (clipping_q[row] && m[row][col] > coef_t'(limit_q[row])) begin
+            m[row][col] = coef_t'(limit_q[row]);
+          end else if (clipping_q[row] && m[row][col] < coef_t'($signed(floor_q[row]))) begin
+            m[row][col] = coef_t'($signed(floor_q[row]));
+          end
         end
       end
       for (int span = 1; span < 4; span *= 2) begin
