@@ -3,9 +3,9 @@
 // We take one searched CTU at a time. Its sixteen 16x16 results are gathered from every lane
 // first, then, once the CTU's settled mark has arrived, the record, the field bursts and the
 // line-buffer updates run side by side, and the result buffers are released when all three are
-// done. The job ends in the cycle in which both the last record and the last write response have
-// been accepted. An abort lets a record that was already offered finish, starts no new burst and
-// waits for the outstanding responses before the stage reports idle.
+// done. The job end is reported in the cycle after both the last record and the last write
+// response have been accepted. An abort lets a record that was already offered finish, starts no
+// new burst and waits for the outstanding responses before the stage reports idle.
 module tme_out
   import tme_pkg::*;
 #(
@@ -124,6 +124,8 @@ module tme_out
   logic rec_final;
   logic wr_final;
   logic resp_final;
+  logic job_end;
+  logic idle;
 
 
   // The token's own error flags are superseded by the settled mark
@@ -152,7 +154,7 @@ module tme_out
         row_addr_q <= job_i.fout_base;
         row_raster_q <= '0;
       end else begin
-        if (abort_i || job_end_o) in_job_q <= 1'b0;
+        if (abort_i || job_end) in_job_q <= 1'b0;
         if (abort_i) abort_seen_q <= 1'b1;
         if (tok_accept && tok_i.last_col) begin
           row_addr_q   <= row_addr_q + {stride_q[AxiAddrBits-3:0], 2'b00};
@@ -333,10 +335,19 @@ module tme_out
       .idle_o       (rec_idle)
   );
 
-  assign record_done_o = rec_tlast;
-  assign marked_o = rec_marked;
-  // The header of a record stays put until its last beat has been accepted
-  assign budget_stop_o = rec_tlast && (|header[0][65:64]);
+  // Status pulses leave from flops, a cycle after the last beat, because TREADY would otherwise
+  // pass through to them. The header of a record stays put until its last beat has been accepted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_done_o <= 1'b0;
+      marked_o      <= 1'b0;
+      budget_stop_o <= 1'b0;
+    end else begin
+      record_done_o <= rec_tlast;
+      marked_o      <= rec_marked;
+      budget_stop_o <= rec_tlast && (|header[0][65:64]);
+    end
+  end
 
   // Field entries, zero with clear valid bits for a marked CTU or a disabled lane
   always_comb begin
@@ -359,31 +370,31 @@ module tme_out
   tme_out_field #(
       .Cfg(Cfg)
   ) u_field (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (run_start),
-      .stop_i       (stop),
-      .addr_i       (ctu_addr_q),
-      .stride_i     (stride_q),
-      .rows_i       (rows_q),
-      .entries_i    (entries_q),
-      .entry_i      (field_entry),
-      .aw_o         (aw_o),
-      .aw_valid_o   (aw_valid_o),
-      .aw_ready_i   (aw_ready_i),
-      .w_data_o     (w_data_o),
-      .w_strb_o     (w_strb_o),
-      .w_last_o     (w_last_o),
-      .w_valid_o    (w_valid_o),
-      .w_ready_i    (w_ready_i),
-      .b_resp_i     (b_resp_i),
-      .b_valid_i    (b_valid_i),
-      .b_ready_o    (b_ready_o),
-      .b_done_o     (field_b_done),
-      .outstanding_o(outstanding),
-      .wr_err_o     (wr_err_o),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (run_start),
+      .stop_i         (stop),
+      .addr_i         (ctu_addr_q),
+      .stride_i       (stride_q),
+      .rows_i         (rows_q),
+      .entries_i      (entries_q),
+      .entry_i        (field_entry),
+      .aw_o           (aw_o),
+      .aw_valid_o     (aw_valid_o),
+      .aw_ready_i     (aw_ready_i),
+      .w_data_o       (w_data_o),
+      .w_strb_o       (w_strb_o),
+      .w_last_o       (w_last_o),
+      .w_valid_o      (w_valid_o),
+      .w_ready_i      (w_ready_i),
+      .b_resp_i       (b_resp_i),
+      .b_valid_i      (b_valid_i),
+      .b_ready_o      (b_ready_o),
+      .b_done_o       (field_b_done),
+      .outstanding_o  (outstanding),
+      .wr_err_o       (wr_err_o),
       .wr_err_report_o(wr_err_report_o),
-      .idle_o       (field_idle)
+      .idle_o         (field_idle)
   );
 
   // Line-buffer updates of the bottom block row, then a done pulse
@@ -428,7 +439,7 @@ module tme_out
   assign rec_final  = rec_final_q || (rec_tlast && last_ctu_q && state_q == CtuRun);
   assign wr_final   = wr_final_q || (field_idle && last_ctu_q && state_q == CtuRun);
   assign resp_final = (outstanding == '0) || (outstanding == 6'd1 && field_b_done);
-  assign job_end_o  = in_job_q && !abort_seen_q && rec_final && wr_final && resp_final;
+  assign job_end    = in_job_q && !abort_seen_q && rec_final && wr_final && resp_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,8 +454,20 @@ module tme_out
     end
   end
 
-  assign idle_o = (state_q == CtuIdle) && rec_idle && field_idle && (outstanding == '0) &&
+  assign idle = (state_q == CtuIdle) && rec_idle && field_idle && (outstanding == '0) &&
       !line_busy_q && !line_end_q && !mark_out_valid && !mark_valid_i && !tok_valid_i;
+
+  // Job end and idle are registered for the same reason as the status pulses. An abort or a job
+  // start in the cycle of the end drops the end, as tme_top would have done with it unregistered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_end_o <= 1'b0;
+      idle_o    <= 1'b0;
+    end else begin
+      job_end_o <= job_end && !abort_i && !job_start_i;
+      idle_o    <= idle;
+    end
+  end
 
   // Assertions
   a_mark_room :

@@ -81,6 +81,7 @@ module tme_seq
 
   seq_state_e                                    state_q;
   logic                                          aborted_q;
+  logic                                          fetch_pop_q;
   ctu_token_t                                    token_q;
 
   pass_state_e                                   pass_state_q;
@@ -110,6 +111,7 @@ module tme_seq
   logic                                          accept;
   logic                                          stop;
   logic        [BudgetBits-1:0]                  remaining_q;
+  logic        [BudgetBits-1:0]                  spent_q;
   logic                                          budget_stop_q;
   logic        [  NumUnits-1:0]                  visited_q;
   logic        [  NumUnits-1:0][PendingBits-1:0] pending_q;
@@ -129,7 +131,9 @@ module tme_seq
   arr_cmd_t                                      out_cmd;
 
   // CTU control
-  assign fetch_ready_o = aborted_q || (state_q == SeqStart && start_ready_i);
+  // The fetch token is popped in the cycle after the start handshake, so start_ready_i does not
+  // reach fetch_ready_o through logic. token_q has already been taken from it by then.
+  assign fetch_ready_o = aborted_q || fetch_pop_q;
   assign start_valid_o = state_q == SeqStart;
   assign end_valid_o   = state_q == SeqEnd;
   assign done_valid_o  = state_q == SeqDone;
@@ -157,6 +161,14 @@ module tme_seq
         SeqDone: if (done_ready_i) state_q <= SeqIdle;
         default: state_q <= SeqIdle;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pop_q <= 1'b0;
+    end else begin
+      fetch_pop_q <= state_q == SeqStart && start_ready_i && !abort_i && !job_start_i;
     end
   end
 
@@ -275,15 +287,18 @@ module tme_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       remaining_q <= '0;
+      spent_q <= '0;
       budget_stop_q <= 1'b0;
       visited_q <= '0;
     end else if (state_q == SeqStart && start_ready_i) begin
       remaining_q <= job_i.budget;
+      spent_q <= '0;
       budget_stop_q <= 1'b0;
       visited_q <= '0;
     end else begin
       if (accept && !cand.tag.drain) begin
         remaining_q <= remaining_q - BudgetBits'(cand.cost);
+        spent_q <= spent_q + BudgetBits'(cand.cost);
         visited_q[cand.tag.unit] <= 1'b1;
       end
       if (stop) budget_stop_q <= 1'b1;
@@ -381,7 +396,8 @@ module tme_seq
   always_comb begin
     done_o = '0;
     done_o.budget_stop = budget_stop_q;
-    done_o.cycles = job_i.budget - remaining_q;
+    // Counted up beside the budget, so that job_i.budget does not reach done_o through logic
+    done_o.cycles = spent_q;
   end
 
   // Checks
@@ -431,6 +447,16 @@ module tme_seq
         value_t'(cmd_o.tag.mv.y) >= -value_t'({1'b0, job_i.range_y}) &&
         value_t'(cmd_o.tag.mv.y) < value_t'({1'b0, job_i.range_y}))
   else $error("tme_seq: candidate outside the range");
+
+  a_spent_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {SeqRun, SeqRelease, SeqFlush, SeqEnd, SeqDone} |->
+        spent_q + remaining_q == job_i.budget)
+  else $error("tme_seq: spent and remaining cycles do not add up to the budget");
+
+  a_fetch_popped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_pop_q |-> fetch_valid_i)
+  else $error("tme_seq: fetch token gone before it was popped");
 
   a_within_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -741,13 +741,14 @@ module tb_out #(
     disable fork;
     repeat (20) @(negedge clk);
     check(job_ends == 1, $sformatf("%0d job-end pulses", job_ends));
-    check(job_end_cycle == ((last_tlast_cycle > last_b_cycle) ? last_tlast_cycle : last_b_cycle),
-          $sformatf(
-          "job end at %0d, last TLAST at %0d, last response at %0d",
-          job_end_cycle,
-          last_tlast_cycle,
-          last_b_cycle
-          ));
+    check(
+        job_end_cycle == ((last_tlast_cycle > last_b_cycle) ? last_tlast_cycle : last_b_cycle) + 1,
+        $sformatf(
+        "job end at %0d, last TLAST at %0d, last response at %0d",
+        job_end_cycle,
+        last_tlast_cycle,
+        last_b_cycle
+        ));
     check(idle && aw_queue.size() == 0 && b_due.size() == 0, "not idle after the job");
     check(released == ctus, "result buffers not all released");
     check_ctus(ctus);
