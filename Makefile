@@ -83,25 +83,28 @@ synth-%:
 	  2>&1 | tee $(OUT)/synth/$*/synth.log
 
 # Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
-# first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow
+# first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. The large
+# build's units are synthesized one at a time (SYNTH_TOP) and take the large configuration.
 UNIT ?= tme_regs
 BUILD ?= small
+PNR_JOBS ?= 4
 unit_dir = $(abspath $(OUT)/pnr/$(BUILD)/$(UNIT))
+UNIT_PARAMS ?= $(if $(filter large,$(BUILD)),Cfg=tme_pkg::TmeCfgLarge)
 
-.PHONY: pnr eqcheck
+.PHONY: pnr equiv
 pnr:
 	rm -rf $(unit_dir) && mkdir -p $(unit_dir)
 	awk '/^module $(UNIT)[ (]/,/^endmodule/' $(OUT)/synth/$(BUILD)/netlist.v > $(unit_dir)/$(UNIT).v
 	test -s $(unit_dir)/$(UNIT).v
-	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(unit_dir) NUM_CORES=$(JOBS) \
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(unit_dir) NUM_CORES=$(PNR_JOBS) \
 	  UNIT=$(UNIT) BUILD=$(BUILD) UNIT_NETLIST=$(unit_dir)/$(UNIT).v $(PNR_ARGS) > $(unit_dir)/flow.log 2>&1 \
 	  || { tail -20 $(unit_dir)/flow.log; exit 1; }
 	syn/layout_report.py $(unit_dir) | tee $(unit_dir)/summary.txt
 
 # Equivalence of the routed netlist of a unit to its RTL
-eqcheck:
+equiv:
 	$(EQUIV_UNIT) $(BUILD) $(UNIT) $(unit_dir)/results/asap7/$(BUILD)_$(UNIT)/base/6_final.v \
-	  $(unit_dir)/eqcheck
+	  $(unit_dir)/equiv $(UNIT_PARAMS)
 
 # Gate-level tests of the synthesized netlists (make synth first), outside CI for their run time
 .PHONY: gate

@@ -1,30 +1,78 @@
 #!/usr/bin/env python3
-"""Prints the area, routing and timing figures of a unit layout from the flow's reports."""
+"""Prints the figures of a unit layout and fails if one is missing or the layout misses a limit."""
 import glob
 import json
+import re
 import sys
 
-FIGURES = {
-    "finish__design__instance__count": "cells",
-    "finish__design__instance__area": "area (um2)",
-    "finish__design__instance__utilization": "utilization",
-    "detailedroute__route__net": "nets",
-    "detailedroute__route__drc_errors": "router DRC violations",
-    "detailedroute__antenna__violating__nets": "antenna violations",
-    "finish__timing__setup__tns": "setup TNS, worst corner",
-    "finish__timing__hold__tns": "hold TNS, worst corner",
-    "finish__timing__drv__max_slew": "max slew violations",
-    "finish__timing__drv__max_cap": "max capacitance violations",
-}
+work = sys.argv[1]
 
 metrics = {}
-for path in sorted(glob.glob(f"{sys.argv[1]}/logs/*/*/*/*.json")):
+for path in sorted(glob.glob(f"{work}/logs/*/*/*/*.json")):
     with open(path) as file:
         metrics.update(json.load(file))
-for key, label in FIGURES.items():
-    print(f"{label:30} {metrics.get(key, 'missing')}")
 
-# Slack at each corner and unrouted nets, from the checks run after the final extraction
-for path in glob.glob(f"{sys.argv[1]}/reports/*/*/*/6_checks.rpt"):
+# Figures of the flow's metrics, with the largest value a layout may have (None: no limit)
+FIGURES = [
+    ("finish__design__instance__count", "instances", None),
+    ("finish__design__instance__area", "area (um2)", None),
+    ("finish__design__instance__utilization", "utilization", None),
+    ("detailedroute__route__drc_errors", "router DRC violations", 0),
+]
+
+checks = glob.glob(f"{work}/reports/*/*/*/6_checks.rpt")
+problems = []
+if not metrics:
+    problems.append("no metrics of the flow")
+if len(checks) != 1:
+    problems.append(f"{len(checks)} final check reports, where one was expected")
+
+for key, label, limit in FIGURES:
+    value = metrics.get(key)
+    if not isinstance(value, (int, float)):
+        problems.append(f"{label}: missing from the metrics")
+        continue
+    print(f"{label:32} {value:g}")
+    if limit is not None and value > limit:
+        problems.append(f"{label}: {value:g}")
+
+# The final check report: slack of each corner and check, then the counts
+PATTERNS = {
+    r"(\w+) (setup|hold) worst slack (-?[\d.]+(?:e[-+]?\d+)?)": "slack",
+    r"max slew violations (\d+)": "count",
+    r"max capacitance violations (\d+)": "count",
+    r"unrouted nets (\d+)": "count",
+}
+seen = set()
+for path in checks:
     with open(path) as file:
-        print(file.read(), end="")
+        for line in file.read().splitlines():
+            for pattern, kind in PATTERNS.items():
+                match = re.fullmatch(pattern, line.strip())
+                if match:
+                    break
+            else:
+                problems.append(f"unparsed line of the check report: {line!r}")
+                continue
+            print(line)
+            if kind == "slack":
+                corner, check, slack = match.groups()
+                seen.add(f"{corner} {check}")
+                if float(slack) < 0:
+                    problems.append(f"negative {check} slack at {corner}")
+            else:
+                seen.add(pattern)
+                if int(match.group(1)) != 0:
+                    problems.append(line)
+
+for corner in ("WC", "BC"):
+    for check in ("setup", "hold"):
+        if checks and f"{corner} {check}" not in seen:
+            problems.append(f"no {check} slack at {corner}")
+for pattern, kind in PATTERNS.items():
+    if checks and kind == "count" and pattern not in seen:
+        problems.append(f"no line for {pattern.split(' (')[0]}")
+
+for problem in problems:
+    print(f"FAIL {problem}")
+sys.exit(1 if problems else 0)

@@ -1,5 +1,6 @@
-# Hold repair with room for more buffers than the flow allows. A unit's inputs may change 50 ps
-# after the clock edge, before the clock tree reaches its flops, so most input paths need delay.
+# Hold repair after the clock tree, with room for more buffers than the flow allows. A unit's
+# inputs count only the smallest tree of a neighbour, so inputs of a unit with a deeper tree of
+# its own still need some delay.
 estimate_parasitics -placement
 repair_timing -hold -hold_margin 0 -max_buffer_percent 80 -verbose
 detailed_placement
