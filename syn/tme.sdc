@@ -3,7 +3,10 @@ set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Half the period on each side of every port
+# The SoC launches and captures every port on this clock and takes half the period on its side.
+# Units laid out alone get the same half on each port, so the output delay of one unit and the
+# input delay of its neighbour add up to exactly one period. The SoC's flops need what we drive
+# held for 10 ps after the edge.
 set port_delay [expr {0.5 * $clock_period}]
 set_input_delay -max $port_delay -clock clk [all_inputs -no_clocks]
 set_output_delay -max $port_delay -clock clk [all_outputs]
@@ -11,13 +14,14 @@ set_output_delay -min -10 -clock clk [all_outputs]
 
 # The SoC changes an input no sooner than 50 ps after the edge. A unit laid out alone is driven by
 # a flop of its neighbour instead, whose output cannot change before that unit's own clock tree
-# and clock-to-Q have passed. We count two BUFx4 stages of the smallest unit's tree at the fast
-# corner (29.7 ps each at 20 ps slew into 11.5 fF) and the fastest DFFHQNx1 clock-to-Q (32.2 ps),
-# which is 92 ps, and take 90 ps. Without this a unit pays for hold buffers at every input that
-# the whole block, with one balanced tree, would not need.
+# and clock-to-Q have passed. We count the smallest tree the flow builds for a unit, a BUFx24 root
+# and a BUFx10 leaf, at the fast corner (about 20 ps and 22 ps in their tables at the loads seen
+# on tme_seq), and the fastest DFFHQNx1 clock-to-Q of 32 ps, which is 74 ps, and take 75 ps.
+# Without this a unit pays for hold buffers at every input that the whole block, with one
+# balanced tree, would not need.
 set min_input_delay 50
 if {[info exists ::env(DESIGN_NAME)] && ![string match tme_top* $::env(DESIGN_NAME)]} {
-  set min_input_delay 90
+  set min_input_delay 75
 }
 set_input_delay -min $min_input_delay -clock clk [all_inputs -no_clocks]
 
