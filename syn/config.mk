@@ -28,5 +28,11 @@ export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Design-rule repair aims 20% inside the slew and capacitance limits. The limits are checked on
+# the extracted wires after routing, which load the drivers more than the placement estimate did.
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20
+
 export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl

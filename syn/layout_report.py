@@ -7,16 +7,22 @@ import sys
 
 work = sys.argv[1]
 
+# A step that repairs twice writes its keys twice, so the largest value of a key is kept
 metrics = {}
 for path in sorted(glob.glob(f"{work}/logs/*/*/*/*.json")):
     with open(path) as file:
-        metrics.update(json.load(file))
+        for key, value in json.load(file, object_pairs_hook=lambda pairs: pairs):
+            if key.endswith("hold_buffer") and key in metrics:
+                value = max(value, metrics[key])
+            metrics[key] = value
 
 # Figures of the flow's metrics, with the largest value a layout may have (None: no limit)
 FIGURES = [
     ("finish__design__instance__count", "instances", None),
     ("finish__design__instance__area", "area (um2)", None),
     ("finish__design__instance__utilization", "utilization", None),
+    ("cts__design__instance__count__hold_buffer", "hold buffers after the clock tree", None),
+    ("globalroute__design__instance__count__hold_buffer", "hold buffers after global route", None),
     ("detailedroute__route__drc_errors", "router DRC violations", 0),
 ]
 
@@ -32,7 +38,7 @@ for key, label, limit in FIGURES:
     if not isinstance(value, (int, float)):
         problems.append(f"{label}: missing from the metrics")
         continue
-    print(f"{label:32} {value:g}")
+    print(f"{label:34} {value:g}")
     if limit is not None and value > limit:
         problems.append(f"{label}: {value:g}")
 
