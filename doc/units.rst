@@ -248,7 +248,8 @@ cycles against the budget, and drains.
      - From tme_regs
    * - fetch_valid_i, fetch_ready_o, fetch_i
      - in, out, in
-     - Token of the next CTU to search
+     - Token of the next CTU to search, popped in the cycle after the start
+       handshake with tme_mvp
    * - start_valid_o, start_i, start_ready_i
      - out, in, in
      - Asks tme_mvp for the CTU's predictors (``unit_start_t`` per unit);
@@ -348,6 +349,11 @@ Packs records, writes the motion field, and reports job end.
      - out
      - Pulse for an accepted record with a lane budget-stop flag, and the
        ``err_report_t`` of a write error with its AWADDR, to tme_regs
+
+record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
+one cycle after the last beat of a record or the last write response. Their
+sources include TREADY and the input valids, which would otherwise pass from
+an input port to an output port of the unit.
 
 tme_fme
 -------
