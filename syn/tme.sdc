@@ -12,6 +12,16 @@ set_input_delay -max $port_delay -clock clk [all_inputs -no_clocks]
 set_output_delay -max $port_delay -clock clk [all_outputs]
 set_output_delay -min -10 -clock clk [all_outputs]
 
+# The final-prediction beats from tme_fme to tme_bi split their period 80% to 20% instead. tme_fme
+# drives bi_valid_o straight from a flop, while tme_bi passes both lanes' valid_i through two
+# gates to ready_o in the same cycle, because a beat is taken only when both lanes offer one.
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+if {$design eq "tme_bi"} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock clk [get_ports {valid_i[*]}]
+} elseif {$design eq "tme_fme"} {
+  set_output_delay -max [expr {0.8 * $clock_period}] -clock clk [get_ports bi_valid_o]
+}
+
 # The SoC changes an input no sooner than 50 ps after the edge. A unit laid out alone is driven by
 # a flop of its neighbour instead, whose output cannot change before that unit's own clock tree
 # and clock-to-Q have passed. We count the smallest tree the flow builds for a unit, a BUFx24 root
@@ -20,7 +30,7 @@ set_output_delay -min -10 -clock clk [all_outputs]
 # Without this a unit pays for hold buffers at every input that the whole block, with one
 # balanced tree, would not need.
 set min_input_delay 50
-if {[info exists ::env(DESIGN_NAME)] && ![string match tme_top* $::env(DESIGN_NAME)]} {
+if {$design ne "" && ![string match tme_top* $design]} {
   set min_input_delay 75
 }
 set_input_delay -min $min_input_delay -clock clk [all_inputs -no_clocks]
