@@ -12,28 +12,41 @@ set_input_delay -max $port_delay -clock clk [all_inputs -no_clocks]
 set_output_delay -max $port_delay -clock clk [all_outputs]
 set_output_delay -min -10 -clock clk [all_outputs]
 
-# The final-prediction beats from tme_fme to tme_bi split their period 80% to 20% instead. tme_fme
-# drives bi_valid_o straight from a flop, while tme_bi passes both lanes' valid_i through two
-# gates to ready_o in the same cycle, because a beat is taken only when both lanes offer one.
+# Two boundaries split their period 20% to the driver and 80% to the receiver instead, because
+# the driver sends a flop's output straight to the port and tme_bi passes both into ready_o in
+# the same cycle (a beat is taken only when both lanes offer one and no abort is seen). They are
+# the final-prediction valid from tme_fme to tme_bi and the abort from tme_regs to every unit.
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+set driver_share [expr {0.2 * $clock_period}]
 if {$design eq "tme_bi"} {
-  set_input_delay -max [expr {0.2 * $clock_period}] -clock clk [get_ports {valid_i[*]}]
+  set_input_delay -max $driver_share -clock clk [get_ports {valid_i[*]}]
 } elseif {$design eq "tme_fme"} {
-  set_output_delay -max [expr {0.8 * $clock_period}] -clock clk [get_ports bi_valid_o]
+  set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports bi_valid_o]
+}
+if {$design eq "tme_regs"} {
+  set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports abort_o]
+} elseif {$design ne "" && ![string match tme_top* $design]} {
+  set_input_delay -max $driver_share -clock clk [get_ports -quiet abort_i]
 }
 
 # The SoC changes an input no sooner than 50 ps after the edge. A unit laid out alone is driven by
-# a flop of its neighbour instead, whose output cannot change before that unit's own clock tree
-# and clock-to-Q have passed. We count the smallest tree the flow builds for a unit, a BUFx24 root
-# and a BUFx10 leaf, at the fast corner (about 20 ps and 22 ps in their tables at the loads seen
-# on tme_seq), and the fastest DFFHQNx1 clock-to-Q of 32 ps, which is 74 ps, and take 75 ps.
-# Without this a unit pays for hold buffers at every input that the whole block, with one
-# balanced tree, would not need.
-set min_input_delay 50
+# a flop of its neighbour instead, whose output cannot change before the clock has reached that
+# flop and its clock-to-Q has passed. At the fast corner the smallest tree the flow builds for a
+# unit, a BUFx24 root and a BUFx10 leaf (about 20 ps and 22 ps in their tables at the loads seen
+# on tme_seq), and the fastest DFFHQNx1 clock-to-Q (32 ps) give 74 ps, so a unit's inputs change
+# no sooner than 75 ps after the edge at that corner.
+#
+# That figure is too early at the slow corner and for a large unit, whose own tree reaches its
+# flops 200 ps to 450 ps after the edge. tme_hv then paid for hold buffers at its inputs that
+# also broke setup there. In the whole block the neighbour hangs on the same balanced tree, so a
+# unit counts the 32 ps from the clock's arrival at one of its own flops instead, at each corner.
+# Once the tree is built this is at least the 75 ps at the fast corner.
 if {$design ne "" && ![string match tme_top* $design]} {
-  set min_input_delay 75
+  set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+  set_input_delay -min 32 -clock clk -reference_pin $reference [all_inputs -no_clocks]
+} else {
+  set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
 }
-set_input_delay -min $min_input_delay -clock clk [all_inputs -no_clocks]
 
 # The SoC asserts rst_ni asynchronously and releases it from its own reset synchronizer on this
 # clock. Its net reaches every flop and has no buffer tree before placement, so the release is
