@@ -18,10 +18,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# MACRO_HALO=8 widens the channels between macros placed side by side, whose pins on M4 crowd the
+# router there
+MACRO_HALO ?= 2
+export MACRO_PLACE_HALO = $(MACRO_HALO) $(MACRO_HALO)
 
-# Units have many ports for their size, so pins take every track on two layers each way
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Units have many ports for their size, so pins take every track on two layers each way.
+# PIN_SPACING=2 leaves every other track free where the pins crowd the edge routing.
+PIN_SPACING ?= 1
+export PLACE_PINS_ARGS = -min_distance $(PIN_SPACING) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
