@@ -3,23 +3,50 @@ set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# The SoC launches and captures every port on the same clock and takes half the period on its
-# side. Its flops change an input no sooner than 50 ps after the edge and need what we drive held
-# for 10 ps after it.
-#
-# A unit laid out alone faces the other units instead, whose flops are taken to launch and capture
-# within 30% of the period of its ports. That leaves 40% for the paths that pass through a unit
-# from port to port (such as job_i to done_o of tme_seq), which the SoC's half period would leave
-# none. The whole block, laid out at once, keeps the SoC's figures.
-set port_share 0.5
-if {[info exists ::env(DESIGN_NAME)] && ![string match tme_top* $::env(DESIGN_NAME)]} {
-  set port_share 0.3
-}
-set port_delay [expr {$port_share * $clock_period}]
+# The SoC launches and captures every port on this clock and takes half the period on its side.
+# Units laid out alone get the same half on each port, so the output delay of one unit and the
+# input delay of its neighbour add up to exactly one period. The SoC's flops need what we drive
+# held for 10 ps after the edge.
+set port_delay [expr {0.5 * $clock_period}]
 set_input_delay -max $port_delay -clock clk [all_inputs -no_clocks]
-set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
 set_output_delay -max $port_delay -clock clk [all_outputs]
 set_output_delay -min -10 -clock clk [all_outputs]
+
+# Two boundaries split their period 20% to the driver and 80% to the receiver instead, because
+# the driver sends a flop's output straight to the port and tme_bi passes both into ready_o in
+# the same cycle (a beat is taken only when both lanes offer one and no abort is seen). They are
+# the final-prediction valid from tme_fme to tme_bi and the abort from tme_regs to every unit.
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+set driver_share [expr {0.2 * $clock_period}]
+if {$design eq "tme_bi"} {
+  set_input_delay -max $driver_share -clock clk [get_ports {valid_i[*]}]
+} elseif {$design eq "tme_fme"} {
+  set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports bi_valid_o]
+}
+if {$design eq "tme_regs"} {
+  set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports abort_o]
+} elseif {$design ne "" && ![string match tme_top* $design]} {
+  set_input_delay -max $driver_share -clock clk [get_ports -quiet abort_i]
+}
+
+# The SoC changes an input no sooner than 50 ps after the edge. A unit laid out alone is driven by
+# a flop of its neighbour instead, whose output cannot change before the clock has reached that
+# flop and its clock-to-Q has passed. At the fast corner the smallest tree the flow builds for a
+# unit, a BUFx24 root and a BUFx10 leaf (about 20 ps and 22 ps in their tables at the loads seen
+# on tme_seq), and the fastest DFFHQNx1 clock-to-Q (32 ps) give 74 ps, so a unit's inputs change
+# no sooner than 75 ps after the edge at that corner.
+#
+# That figure is too early at the slow corner and for a large unit, whose own tree reaches its
+# flops 200 ps to 450 ps after the edge. tme_hv then paid for hold buffers at its inputs that
+# also broke setup there. In the whole block the neighbour hangs on the same balanced tree, so a
+# unit counts the 32 ps from the clock's arrival at one of its own flops instead, at each corner.
+# Once the tree is built this is at least the 75 ps at the fast corner.
+if {$design ne "" && ![string match tme_top* $design]} {
+  set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+  set_input_delay -min 32 -clock clk -reference_pin $reference [all_inputs -no_clocks]
+} else {
+  set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
+}
 
 # The SoC asserts rst_ni asynchronously and releases it from its own reset synchronizer on this
 # clock. Its net reaches every flop and has no buffer tree before placement, so the release is
