@@ -463,4 +463,9 @@ module tme_seq
     state_q inside {SeqRun, SeqRelease, SeqFlush, SeqEnd, SeqDone} |-> remaining_q <= job_i.budget)
   else $error("tme_seq: search cycles above the budget");
 
+  // The 3-bit unit of a pass indexes the five units' visited flags, pending counts and starts
+  a_pass_unit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_unit_q <= UnitQ3)
+  else $error("tme_seq: pass unit out of range");
+
 endmodule
