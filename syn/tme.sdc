@@ -23,6 +23,19 @@ if {$design eq "tme_bi"} {
 } elseif {$design eq "tme_fme"} {
   set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports bi_valid_o]
 }
+
+# The window data that tme_win sends to tme_fme take the opposite split, 80% to the driver and 20%
+# to the receiver. tme_win selects, shifts and pads a read from its RAMs on the way to the port,
+# while tme_fme's loader lands every sample straight in a register whose enable comes from its own
+# flops.
+set window_data {fme_ref_data_o[*] fme_src_data_o[*]}
+set landed_data {ref_rd_data_i[*] src_rd_data_i[*]}
+if {$design eq "tme_win"} {
+  set_output_delay -max $driver_share -clock clk [get_ports $window_data]
+} elseif {$design eq "tme_fme"} {
+  set_input_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports $landed_data]
+}
+
 if {$design eq "tme_regs"} {
   set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports abort_o]
 } elseif {$design ne "" && ![string match tme_top* $design]} {
