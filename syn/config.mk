@@ -41,3 +41,9 @@ export CAP_MARGIN = 20
 
 export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
+
+ifeq ($(UNIT),tme_hv)
+# Hold is repaired 10 ps beyond zero, because the routed wires of its input paths came out up to
+# 8 ps faster at BC than the global route had estimated.
+export HOLD_SLACK_MARGIN = 10
+endif
