@@ -43,7 +43,7 @@ export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 
 ifeq ($(UNIT),tme_hv)
-# Hold is repaired 10 ps beyond zero, because the routed wires of its input paths came out up to
-# 8 ps faster at BC than the global route had estimated.
+# Hold repair before routing aims 10 ps past zero, because the routed wires of an earlier layout
+# left its input paths 8.2 ps short of hold at BC
 export HOLD_SLACK_MARGIN = 10
 endif
