@@ -47,3 +47,9 @@ ifeq ($(UNIT),tme_hv)
 # left its input paths 8.2 ps short of hold at BC
 export HOLD_SLACK_MARGIN = 10
 endif
+
+ifeq ($(UNIT),tme_rd)
+# The macro placer set the two burst address macros side by side with their pins facing each
+# other 5 um apart, where the router left 183 violations on M4
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_rd.tcl
+endif
