@@ -473,12 +473,17 @@ and row 69 of RAM 0. An entry then takes one row in each of two RAMs, every
 macro is full, and a slot needs 60 register-file macros instead of 80. The
 large build keeps 48 entries in 50 macros of 64 rows, because reading 3,200
 bits in one cycle takes 50 macros of 64 bits whatever their depth.
-``tme_fme_patches`` picks the shape with the smaller macro area. In the large
-build it cuts the entry by macro columns into eight RAMs of six or seven macros.
-The issue gives each slot eight equal registered copies of its read enable,
-one per RAM, because a single flop was too slow to reach all 50 macros before
-layout. Synthesis would join these equal copies back into one register, so they
-carry the keep attribute.
+``tme_fme_patches`` picks the shape with the smaller macro area. It then cuts
+every RAM by macro columns into pieces of at most seven macros, three pieces of
+six or seven per RAM in the small build and eight in the large one. The issue
+and the loader present each patch read and write a cycle ahead, and every piece
+registers its own copy of the enables and addresses, because one net to all 20
+or 50 macros of a RAM was too slow before layout. Synthesis would join these
+equal copies back into one register, so they carry the keep attribute.
+
+The tracker adds each slot's result into the sums of its PU. It decodes the PU
+of every result a cycle ahead from the tag one stage before the slot's output,
+so the sums start from a register rather than from the tag's compare.
 
 The horizontal pass does not pick the 15x15 window out of the patch. It filters
 all 16 rows of the patch at the nine positions where a window row can start,

@@ -75,8 +75,6 @@ module tme_fme
   localparam int unsigned PerBuffer = MaxRegions / Slots;
   localparam int unsigned PatchDepth = 3 * PerBuffer;
   localparam int unsigned PatchAddrBits = $clog2(PatchDepth);
-  // Eight copies of each slot's patch read enable, about six patch macros per flop
-  localparam int unsigned PatchReadCopies = 8;
   localparam int unsigned MarkDepth = 8;
   localparam int unsigned LastGroup = Groups - 1;
   localparam int unsigned FlushCycles = 15;
@@ -324,9 +322,9 @@ module tme_fme
   logic free_pulse;
   logic [1:0] free_buffer;
   qmv_t [1:0][GroupPus-1:0] best_mv;
+  logic [Slots-1:0] slot_read_next;
+  logic [Slots-1:0][PatchAddrBits-1:0] slot_addr_next;
   logic [Slots-1:0] slot_valid;
-  logic [Slots-1:0][PatchReadCopies-1:0] slot_read_en;
-  logic [Slots-1:0][PatchAddrBits-1:0] slot_addr;
   logic [Slots-1:0][5:0] slot_offset;
   logic [Slots-1:0][3:0] slot_mask;
   logic [Slots-1:0] slot_quad;
@@ -346,43 +344,42 @@ module tme_fme
   tme_fme_issue #(
       .Cfg        (Cfg),
       .tag_t      (tag_t),
-      .cycle_tag_t(cycle_tag_t),
-      .ReadCopies (PatchReadCopies)
+      .cycle_tag_t(cycle_tag_t)
   ) u_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .stop_i         (stop),
-      .start_i        (accept),
-      .refining_i     (refining),
-      .working_i      (working),
-      .refine_i       (refine_q),
-      .table_rd_en_o  (table_rd_en),
-      .table_rd_id_o  (table_rd_id),
-      .table_rd_cu_o  (table_rd_cu),
-      .table_rd_data_i(table_rd_data),
-      .table_known_i  (table_known),
-      .load_start_o   (load_start),
-      .load_id_o      (load_id),
-      .load_buffer_o  (load_buffer),
-      .load_busy_i    (load_busy),
-      .ctx_o          (ctx),
-      .loaded_o       (buffer_loaded),
-      .buffer_id_o    (buffer_id),
-      .free_i         (free_pulse),
-      .free_buffer_i  (free_buffer),
-      .best_mv_i      (best_mv),
-      .final_busy_i   (final_busy),
-      .final_issue_i  (final_issue),
-      .final_addr_i   (final_addr),
-      .final_offset_i (final_offset),
-      .final_tag_i    (final_tag),
-      .slot_valid_o   (slot_valid),
-      .slot_read_en_o (slot_read_en),
-      .slot_addr_o    (slot_addr),
-      .slot_offset_o  (slot_offset),
-      .slot_mask_o    (slot_mask),
-      .slot_quad_o    (slot_quad),
-      .slot_tag_o     (slot_tag)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stop_i          (stop),
+      .start_i         (accept),
+      .refining_i      (refining),
+      .working_i       (working),
+      .refine_i        (refine_q),
+      .table_rd_en_o   (table_rd_en),
+      .table_rd_id_o   (table_rd_id),
+      .table_rd_cu_o   (table_rd_cu),
+      .table_rd_data_i (table_rd_data),
+      .table_known_i   (table_known),
+      .load_start_o    (load_start),
+      .load_id_o       (load_id),
+      .load_buffer_o   (load_buffer),
+      .load_busy_i     (load_busy),
+      .ctx_o           (ctx),
+      .loaded_o        (buffer_loaded),
+      .buffer_id_o     (buffer_id),
+      .free_i          (free_pulse),
+      .free_buffer_i   (free_buffer),
+      .best_mv_i       (best_mv),
+      .final_busy_i    (final_busy),
+      .final_issue_i   (final_issue),
+      .final_addr_i    (final_addr),
+      .final_offset_i  (final_offset),
+      .final_tag_i     (final_tag),
+      .slot_read_next_o(slot_read_next),
+      .slot_addr_next_o(slot_addr_next),
+      .slot_valid_o    (slot_valid),
+      .slot_offset_o   (slot_offset),
+      .slot_mask_o     (slot_mask),
+      .slot_quad_o     (slot_quad),
+      .slot_tag_o      (slot_tag)
   );
 
   // Bank phase of the loaders. Every lane counts from reset on the same clock, so the loaders of
@@ -400,14 +397,16 @@ module tme_fme
   logic [Slots-1:0][17:0] result_sad;
   tag_t [Slots-1:0] result_tag;
   slot_tag_t [Slots-1:0] result_slot;
+  tag_t [Slots-1:0] next_tag;
+  slot_tag_t [Slots-1:0] next_slot;
   logic [Slots-1:0] tap_valid;
   logic [Slots-1:0][BlockSide*BlockSide-1:0][PredBits-1:0] tap_pred;
   logic [Slots-1:0][BlockSide*BlockSide-1:0][Bits-1:0] tap_src;
   tag_t [Slots-1:0] tap_tag;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    logic wr_en;
-    logic [PatchAddrBits-1:0] wr_addr;
+    logic wr_next_en;
+    logic [PatchAddrBits-1:0] wr_next_addr;
     logic [(PatchSide*PatchSide+BlockSide*BlockSide)*Bits-1:0] wr_data;
 
     tme_fme_load #(
@@ -416,72 +415,74 @@ module tme_fme
         .Slot (slot),
         .Depth(PatchDepth)
     ) u_load (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .clear_i      (stop),
-        .start_i      (load_start),
-        .id_i         (load_id),
-        .ctx_i        (ctx[load_buffer]),
-        .buffer_i     (load_buffer),
-        .ctu_x_i      (tok_q.ctu_x),
-        .ctu_y_i      (tok_q.ctu_y),
-        .height_i     (job_i.height),
-        .phase_i      (phase_q),
-        .busy_o       (load_busy[slot]),
-        .ref_next_en_o(ref_next_en_o[slot]),
-        .ref_next_x_o (ref_next_x_o[slot]),
-        .ref_next_y_o (ref_next_y_o[slot]),
-        .ref_rd_en_o  (ref_rd_en_o[slot]),
-        .ref_rd_gnt_i (ref_rd_gnt_i[slot]),
-        .ref_rd_x_o   (ref_rd_x_o[slot]),
-        .ref_rd_y_o   (ref_rd_y_o[slot]),
-        .ref_rd_data_i(ref_rd_data_i[slot]),
-        .src_next_en_o(src_next_en_o[slot]),
-        .src_next_y_o (src_next_y_o[slot]),
-        .src_rd_en_o  (src_rd_en_o[slot]),
-        .src_rd_gnt_i (src_rd_gnt_i[slot]),
-        .src_rd_x_o   (src_rd_x_o[slot]),
-        .src_rd_y_o   (src_rd_y_o[slot]),
-        .src_rd_data_i(src_rd_data_i[slot]),
-        .wr_en_o      (wr_en),
-        .wr_addr_o    (wr_addr),
-        .wr_data_o    (wr_data)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       (stop),
+        .start_i       (load_start),
+        .id_i          (load_id),
+        .ctx_i         (ctx[load_buffer]),
+        .buffer_i      (load_buffer),
+        .ctu_x_i       (tok_q.ctu_x),
+        .ctu_y_i       (tok_q.ctu_y),
+        .height_i      (job_i.height),
+        .phase_i       (phase_q),
+        .busy_o        (load_busy[slot]),
+        .ref_next_en_o (ref_next_en_o[slot]),
+        .ref_next_x_o  (ref_next_x_o[slot]),
+        .ref_next_y_o  (ref_next_y_o[slot]),
+        .ref_rd_en_o   (ref_rd_en_o[slot]),
+        .ref_rd_gnt_i  (ref_rd_gnt_i[slot]),
+        .ref_rd_x_o    (ref_rd_x_o[slot]),
+        .ref_rd_y_o    (ref_rd_y_o[slot]),
+        .ref_rd_data_i (ref_rd_data_i[slot]),
+        .src_next_en_o (src_next_en_o[slot]),
+        .src_next_y_o  (src_next_y_o[slot]),
+        .src_rd_en_o   (src_rd_en_o[slot]),
+        .src_rd_gnt_i  (src_rd_gnt_i[slot]),
+        .src_rd_x_o    (src_rd_x_o[slot]),
+        .src_rd_y_o    (src_rd_y_o[slot]),
+        .src_rd_data_i (src_rd_data_i[slot]),
+        .wr_next_en_o  (wr_next_en),
+        .wr_next_addr_o(wr_next_addr),
+        .wr_data_o     (wr_data)
     );
 
     tme_fme_slot #(
-        .Cfg       (Cfg),
-        .tag_t     (tag_t),
-        .Depth     (PatchDepth),
-        .ReadCopies(PatchReadCopies)
+        .Cfg  (Cfg),
+        .tag_t(tag_t),
+        .Depth(PatchDepth)
     ) u_slot (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .bit10_i      (job_i.bit10),
-        .clip_i       (job_i.satd_clip),
-        .wr_en_i      (wr_en),
-        .wr_addr_i    (wr_addr),
-        .wr_data_i    (wr_data),
-        .valid_i      (slot_valid[slot]),
-        .read_en_i    (slot_read_en[slot]),
-        .addr_i       (slot_addr[slot]),
-        .offset_i     (slot_offset[slot]),
-        .mask_i       (slot_mask[slot]),
-        .quad_i       (slot_quad[slot]),
-        .tag_i        (slot_tag[slot]),
-        .valid_o      (result_valid[slot]),
-        .satd_o       (result_satd[slot]),
-        .sad_o        (result_sad[slot]),
-        .tag_o        (result_tag[slot]),
-        .inter_valid_o(tap_valid[slot]),
-        .inter_o      (tap_pred[slot]),
-        .inter_src_o  (tap_src[slot]),
-        .inter_tag_o  (tap_tag[slot])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .bit10_i       (job_i.bit10),
+        .clip_i        (job_i.satd_clip),
+        .wr_next_en_i  (wr_next_en),
+        .wr_next_addr_i(wr_next_addr),
+        .wr_data_i     (wr_data),
+        .read_next_i   (slot_read_next[slot]),
+        .addr_next_i   (slot_addr_next[slot]),
+        .valid_i       (slot_valid[slot]),
+        .offset_i      (slot_offset[slot]),
+        .mask_i        (slot_mask[slot]),
+        .quad_i        (slot_quad[slot]),
+        .tag_i         (slot_tag[slot]),
+        .valid_o       (result_valid[slot]),
+        .satd_o        (result_satd[slot]),
+        .sad_o         (result_sad[slot]),
+        .tag_o         (result_tag[slot]),
+        .next_tag_o    (next_tag[slot]),
+        .inter_valid_o (tap_valid[slot]),
+        .inter_o       (tap_pred[slot]),
+        .inter_src_o   (tap_src[slot]),
+        .inter_tag_o   (tap_tag[slot])
     );
 
     always_comb begin
       result_slot[slot] = result_tag[slot].slot;
       result_slot[slot].valid = result_valid[slot] && result_tag[slot].slot.valid;
     end
+
+    assign next_slot[slot] = next_tag[slot].slot;
   end
 
   // Sums, costs and winners
@@ -506,6 +507,7 @@ module tme_fme
       .valid_i     (result_tag[0].cycle.active),
       .cycle_i     (result_tag[0].cycle),
       .slot_i      (result_slot),
+      .next_slot_i (next_slot),
       .satd_i      (result_satd),
       .sad_i       (result_sad),
       .best_mv_o   (best_mv),
@@ -661,7 +663,7 @@ module tme_fme
   // Unused fields
   logic unused;
   assign unused = ^{
-    mark_head, mark_count, result_tag, job_i, tap_valid, tap_pred, tap_src, tap_tag,
+    mark_head, mark_count, result_tag, next_tag, job_i, tap_valid, tap_pred, tap_src, tap_tag,
     bi_ready_i
   };
 

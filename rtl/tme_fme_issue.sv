@@ -11,7 +11,6 @@ module tme_fme_issue
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     parameter type tag_t = logic,
     parameter type cycle_tag_t = logic,
-    parameter int unsigned ReadCopies = 1,
     localparam int unsigned Slots = Cfg.FmeRate / 64,
     localparam int unsigned PerBuffer = MaxRegions / Slots,
     localparam int unsigned PatchAddrBits = $clog2(3 * PerBuffer)
@@ -50,10 +49,10 @@ module tme_fme_issue
     input logic [Slots-1:0][5:0] final_offset_i,
     input tag_t [Slots-1:0] final_tag_i,
 
-    // Slots
+    // Slots, with the patch reads a cycle ahead of the rest
+    output logic [Slots-1:0]                    slot_read_next_o,
+    output logic [Slots-1:0][PatchAddrBits-1:0] slot_addr_next_o,
     output logic [Slots-1:0]                    slot_valid_o,
-    output logic [Slots-1:0][   ReadCopies-1:0] slot_read_en_o,
-    output logic [Slots-1:0][PatchAddrBits-1:0] slot_addr_o,
     output logic [Slots-1:0][              5:0] slot_offset_o,
     output logic [Slots-1:0][              3:0] slot_mask_o,
     output logic [Slots-1:0]                    slot_quad_o,
@@ -322,8 +321,12 @@ module tme_fme_issue
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       slot_issue[slot] = (final_issue_i || (stage_valid_q && stage_region_q[slot].valid)) && !stop_i;
+      slot_addr_next_o[slot] = final_issue_i ? final_addr_i :
+          PatchAddrBits'(32'(stage_q.buffer) * PerBuffer + 32'(stage_q.time_index));
     end
   end
+
+  assign slot_read_next_o = slot_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,14 +350,11 @@ module tme_fme_issue
         end
         slot_valid_o[slot] <= slot_issue[slot];
         if (final_issue_i) begin
-          slot_addr_o[slot] <= final_addr_i;
           slot_offset_o[slot] <= final_offset_i[slot];
           slot_mask_o[slot] <= '1;
           slot_quad_o[slot] <= 1'b0;
           slot_tag_o[slot] <= final_tag_i[slot];
         end else begin
-          slot_addr_o[slot] <= PatchAddrBits'(32'(stage_q.buffer) * PerBuffer +
-                                             32'(stage_q.time_index));
           slot_offset_o[slot] <= {off_y[2:0], off_x[2:0]};
           slot_mask_o[slot] <= stage_region_q[slot].mask;
           slot_quad_o[slot] <= stage_region_q[slot].quad;
@@ -370,24 +370,6 @@ module tme_fme_issue
           slot_tag_o[slot].cycle.active <= stage_valid_q && !stop_i;
         end
       end
-    end
-  end
-
-  // Patch read enables, each copy a register of its own. The keep stops synthesis from joining
-  // the equal copies back into the one flop whose fan-out over the patch macros missed the clock.
-  for (genvar copy = 0; copy < ReadCopies; copy++) begin : g_read_copy
-    (* keep *) logic [Slots-1:0] read_en_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_en_q <= '0;
-      end else begin
-        read_en_q <= slot_issue;
-      end
-    end
-
-    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-      assign slot_read_en_o[slot][copy] = read_en_q[slot];
     end
   end
 
@@ -439,14 +421,20 @@ module tme_fme_issue
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_check
     a_slot_addr_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_valid_o[slot] |-> slot_addr_o[slot] < PatchAddrBits'(3 * PerBuffer))
+                     slot_read_next_o[slot] |-> slot_addr_next_o[slot] < PatchAddrBits'(3 * PerBuffer))
     else $error("tme_fme_issue: slot %0d reads past the patch buffers", slot);
+
+    a_slot_addr_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_read_next_o[slot] |-> !$isunknown(
+        slot_addr_next_o[slot]
+    ))
+    else $error("tme_fme_issue: slot %0d read with an unknown address", slot);
 
     a_slot_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_o[slot] |-> !$isunknown(
-        {slot_addr_o[slot], slot_offset_o[slot]}
+        slot_offset_o[slot]
     ))
-    else $error("tme_fme_issue: slot %0d issued with an unknown address or offset", slot);
+    else $error("tme_fme_issue: slot %0d issued with an unknown offset", slot);
   end
 
 endmodule

@@ -49,8 +49,8 @@ module tme_fme_load
     output logic        [          5:0]           src_rd_y_o,
     input  logic        [BlockSide-1:0][Bits-1:0] src_rd_data_i,
 
-    output logic                 wr_en_o,
-    output logic [ AddrBits-1:0] wr_addr_o,
+    output logic                 wr_next_en_o,
+    output logic [ AddrBits-1:0] wr_next_addr_o,
     output logic [PatchBits-1:0] wr_data_o
 );
 
@@ -352,6 +352,7 @@ module tme_fme_load
   logic ref_valid_q;
   logic src_valid_q;
   logic last_q;
+  logic write_q;
   logic [3:0] land_low_q;
   logic [3:0] land_high_q;
   logic [2:0] land_src_row_q;
@@ -364,12 +365,12 @@ module tme_fme_load
       ref_valid_q <= 1'b0;
       src_valid_q <= 1'b0;
       last_q <= 1'b0;
-      wr_en_o <= 1'b0;
+      write_q <= 1'b0;
     end else begin
       ref_valid_q <= ref_go && !clear_i;
       src_valid_q <= src_go && !clear_i;
       last_q <= complete && desc_q.valid && !clear_i;
-      wr_en_o <= last_q && !clear_i;
+      write_q <= wr_next_en_o;
     end
   end
 
@@ -386,11 +387,14 @@ module tme_fme_load
       end
     end
     if (src_valid_q) source_q[land_src_row_q] <= src_rd_data_i;
-    if (last_q) wr_addr_o <= land_index_q;
   end
 
+  // The patch RAMs register the write enable and address themselves, so they leave a cycle
+  // ahead of the data
+  assign wr_next_en_o = last_q && !clear_i;
+  assign wr_next_addr_o = land_index_q;
   assign wr_data_o = {source_q, patch_q};
-  assign busy_o = state_q != LoadIdle || ref_valid_q || src_valid_q || wr_en_o || last_q;
+  assign busy_o = state_q != LoadIdle || ref_valid_q || src_valid_q || write_q || last_q;
 
   logic unused;
   assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q.y};

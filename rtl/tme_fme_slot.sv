@@ -6,7 +6,6 @@ module tme_fme_slot
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     parameter type tag_t = logic,
     parameter int unsigned Depth = 48,
-    parameter int unsigned ReadCopies = 1,
     localparam int unsigned Bits = Cfg.SampleBits,
     localparam int unsigned AddrBits = $clog2(Depth),
     localparam int unsigned PatchBits = (PatchSide * PatchSide + BlockSide * BlockSide) * Bits
@@ -16,24 +15,25 @@ module tme_fme_slot
     input logic bit10_i,
     input logic [ClipBits-1:0] clip_i,
 
-    // Patch writes from the loader
-    input logic                 wr_en_i,
-    input logic [ AddrBits-1:0] wr_addr_i,
+    // Patch writes from the loader, enable and address a cycle ahead of the data
+    input logic                 wr_next_en_i,
+    input logic [ AddrBits-1:0] wr_next_addr_i,
     input logic [PatchBits-1:0] wr_data_i,
 
-    // Issue
-    input logic                  valid_i,
-    input logic [ReadCopies-1:0] read_en_i,
-    input logic [  AddrBits-1:0] addr_i,
-    input logic [           5:0] offset_i,
-    input logic [           3:0] mask_i,
-    input logic                  quad_i,
-    input tag_t                  tag_i,
+    // Issue, with the patch read presented a cycle ahead
+    input logic                read_next_i,
+    input logic [AddrBits-1:0] addr_next_i,
+    input logic                valid_i,
+    input logic [         5:0] offset_i,
+    input logic [         3:0] mask_i,
+    input logic                quad_i,
+    input tag_t                tag_i,
 
     output logic        valid_o,
     output logic [19:0] satd_o,
     output logic [17:0] sad_o,
     output tag_t        tag_o,
+    output tag_t        next_tag_o,
 
     // Intermediate samples of the final pass, with their source and tag
     output logic                                         inter_valid_o,
@@ -52,17 +52,17 @@ module tme_fme_slot
   logic [PatchBits-1:0] rd_data;
 
   tme_fme_patches #(
-      .PerBuffer (Depth / 3),
-      .Width     (PatchBits),
-      .ReadCopies(ReadCopies)
+      .PerBuffer(Depth / 3),
+      .Width    (PatchBits)
   ) u_patches (
-      .clk_i    (clk_i),
-      .wr_en_i  (wr_en_i),
-      .wr_addr_i(wr_addr_i),
-      .wr_data_i(wr_data_i),
-      .rd_en_i  (read_en_i),
-      .rd_addr_i(addr_i),
-      .rd_data_o(rd_data)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wr_next_en_i  (wr_next_en_i),
+      .wr_next_addr_i(wr_next_addr_i),
+      .wr_data_i     (wr_data_i),
+      .rd_next_en_i  (read_next_i),
+      .rd_next_addr_i(addr_next_i),
+      .rd_data_o     (rd_data)
   );
 
   // Side data waits for the patch read
@@ -156,30 +156,33 @@ module tme_fme_slot
   end
 
   assign tag_o = tag_q[Latency-1];
+  assign next_tag_o = tag_q[Latency-2];
   assign inter_tag_o = tag_q[InterLatency-1];
 
   // Checks
   a_control_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({wr_en_i, valid_i}))
-  else $error("tme_fme_slot: unknown write enable or valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {wr_next_en_i, read_next_i, valid_i}
+  ))
+  else $error("tme_fme_slot: unknown write enable, read enable or valid");
 
   a_write_addr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> wr_addr_i < AddrBits'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_next_en_i |-> wr_next_addr_i < AddrBits'(Depth))
   else $error("tme_fme_slot: patch write past the buffer depth");
 
   a_read_addr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> addr_i < AddrBits'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_next_i |-> addr_next_i < AddrBits'(Depth))
   else $error("tme_fme_slot: patch read past the buffer depth");
 
-  // The RAM leaves a read of the entry written in the same cycle undefined
-  a_no_read_of_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_en_i && valid_i |-> wr_addr_i != addr_i)
-  else $error("tme_fme_slot: patch read in the cycle it is written");
+  a_read_ahead_of_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_next_i |=> valid_i)
+  else $error("tme_fme_slot: patch read presented without the issue that follows it");
 
-  a_read_enable_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_en_i == {ReadCopies{valid_i}})
-  else $error("tme_fme_slot: patch read enable differs from the issue valid");
+  a_issue_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $past(read_next_i))
+  else $error("tme_fme_slot: issue without its patch read");
 
   a_result_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)

@@ -22,6 +22,7 @@ module tme_fme_track
     input logic                         valid_i,
     input cycle_tag_t                   cycle_i,
     input slot_tag_t  [Slots-1:0]       slot_i,
+    input slot_tag_t  [Slots-1:0]       next_slot_i,
     input logic       [Slots-1:0][19:0] satd_i,
     input logic       [Slots-1:0][17:0] sad_i,
 
@@ -39,6 +40,21 @@ module tme_fme_track
     logic [CostBits-1:0] cost;
     logic [QmvBits+1:0]  mvd_sum;
   } best_t;
+
+  // PU of each slot's result, decoded a cycle ahead from the tags of the next results. The tag
+  // goes straight from the slot's last tag register into the sums otherwise, which missed the
+  // clock in the large build.
+  logic [Slots-1:0][GroupPus-1:0] slot_pu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_pu_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_pu_q[slot] <= next_slot_i[slot].valid ? GroupPus'(1) << next_slot_i[slot].gp : '0;
+      end
+    end
+  end
 
   // Sums over the regions of each PU for the current position
   logic       [GroupPus-1:0][27:0] acc_satd_q;
@@ -84,11 +100,13 @@ module tme_fme_track
         seen = acc_seen_q;
         mv   = acc_mv_q;
         for (int slot = 0; slot < Slots; slot++) begin
-          if (slot_i[slot].valid) begin
-            satd[slot_i[slot].gp] += 28'(satd_i[slot]);
-            sad[slot_i[slot].gp] += 28'(sad_i[slot]);
-            seen[slot_i[slot].gp] = 1'b1;
-            mv[slot_i[slot].gp]   = slot_i[slot].mv;
+          for (int gp = 0; gp < GroupPus; gp++) begin
+            if (slot_i[slot].valid && slot_pu_q[slot][gp]) begin
+              satd[gp] += 28'(satd_i[slot]);
+              sad[gp] += 28'(sad_i[slot]);
+              seen[gp] = 1'b1;
+              mv[gp]   = slot_i[slot].mv;
+            end
           end
         end
         acc_mv_q <= mv;
@@ -301,6 +319,13 @@ module tme_fme_track
   a_slot_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(slot_i))
   else $error("tme_fme_track: unknown slot tag in a cycle");
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_pu_check
+    a_slot_pu :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_i[slot].valid |-> slot_pu_q[slot] == GroupPus'(1) << slot_i[slot].gp)
+    else $error("tme_fme_track: slot %0d PU decoded ahead differs from its tag", slot);
+  end
 
   a_sums_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_q |-> !$isunknown(
