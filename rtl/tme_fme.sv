@@ -397,6 +397,7 @@ module tme_fme
   logic [Slots-1:0][17:0] result_sad;
   tag_t [Slots-1:0] result_tag;
   slot_tag_t [Slots-1:0] result_slot;
+  logic [Slots-1:0] next_valid;
   tag_t [Slots-1:0] next_tag;
   slot_tag_t [Slots-1:0] next_slot;
   logic [Slots-1:0] tap_valid;
@@ -466,6 +467,7 @@ module tme_fme
         .mask_i        (slot_mask[slot]),
         .quad_i        (slot_quad[slot]),
         .tag_i         (slot_tag[slot]),
+        .next_valid_o  (next_valid[slot]),
         .valid_o       (result_valid[slot]),
         .satd_o        (result_satd[slot]),
         .sad_o         (result_sad[slot]),
@@ -482,7 +484,10 @@ module tme_fme
       result_slot[slot].valid = result_valid[slot] && result_tag[slot].slot.valid;
     end
 
-    assign next_slot[slot] = next_tag[slot].slot;
+    always_comb begin
+      next_slot[slot] = next_tag[slot].slot;
+      next_slot[slot].valid = next_valid[slot] && next_tag[slot].slot.valid;
+    end
   end
 
   // Sums, costs and winners

@@ -421,7 +421,8 @@ module tme_fme_issue
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_check
     a_slot_addr_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_read_next_o[slot] |-> slot_addr_next_o[slot] < PatchAddrBits'(3 * PerBuffer))
+                     slot_read_next_o[slot] |->
+                     slot_addr_next_o[slot] < PatchAddrBits'(3 * PerBuffer))
     else $error("tme_fme_issue: slot %0d reads past the patch buffers", slot);
 
     a_slot_addr_known :

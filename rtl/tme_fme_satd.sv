@@ -15,6 +15,7 @@ module tme_fme_satd
     input  logic [BlockSide-1:0][BlockSide-1:0][Bits-1:0] pred_i,
     input  logic [          3:0]                          mask_i,
     input  logic                                          quad_i,
+    output logic                                          next_valid_o,
     output logic                                          valid_o,
     output logic [         19:0]                          satd_o,
     output logic [         17:0]                          sad_o
@@ -167,6 +168,8 @@ module tme_fme_satd
       sad_2_q  <= sad_total;
     end
   end
+
+  assign next_valid_o = valid_2_q;
 
   // Sums, normalized as in HM
   always_ff @(posedge clk_i or negedge rst_ni) begin

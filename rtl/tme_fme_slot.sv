@@ -29,6 +29,7 @@ module tme_fme_slot
     input logic                quad_i,
     input tag_t                tag_i,
 
+    output logic        next_valid_o,
     output logic        valid_o,
     output logic [19:0] satd_o,
     output logic [17:0] sad_o,
@@ -130,18 +131,19 @@ module tme_fme_slot
   tme_fme_satd #(
       .Cfg(Cfg)
   ) u_satd (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bit10_i(bit10_i),
-      .clip_i (clip_i),
-      .valid_i(interp_valid),
-      .src_i  (source_q[FilterLatency-1]),
-      .pred_i (pred),
-      .mask_i (mask_d_q[FilterLatency-1]),
-      .quad_i (quad_d_q[FilterLatency-1]),
-      .valid_o(valid_o),
-      .satd_o (satd_o),
-      .sad_o  (sad_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bit10_i     (bit10_i),
+      .clip_i      (clip_i),
+      .valid_i     (interp_valid),
+      .src_i       (source_q[FilterLatency-1]),
+      .pred_i      (pred),
+      .mask_i      (mask_d_q[FilterLatency-1]),
+      .quad_i      (quad_d_q[FilterLatency-1]),
+      .next_valid_o(next_valid_o),
+      .valid_o     (valid_o),
+      .satd_o      (satd_o),
+      .sad_o       (sad_o)
   );
 
   // Tag

@@ -41,9 +41,9 @@ module tme_fme_track
     logic [QmvBits+1:0]  mvd_sum;
   } best_t;
 
-  // PU of each slot's result, decoded a cycle ahead from the tags of the next results. The tag
-  // goes straight from the slot's last tag register into the sums otherwise, which missed the
-  // clock in the large build.
+  // PU of each valid slot result, decoded a cycle ahead from the next results' valids and tags.
+  // Otherwise the valid and the PU compare go straight from the slot's last registers into the
+  // sums, which missed the clock in the large build.
   logic [Slots-1:0][GroupPus-1:0] slot_pu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,7 +101,7 @@ module tme_fme_track
         mv   = acc_mv_q;
         for (int slot = 0; slot < Slots; slot++) begin
           for (int gp = 0; gp < GroupPus; gp++) begin
-            if (slot_i[slot].valid && slot_pu_q[slot][gp]) begin
+            if (slot_pu_q[slot][gp]) begin
               satd[gp] += 28'(satd_i[slot]);
               sad[gp] += 28'(sad_i[slot]);
               seen[gp] = 1'b1;
@@ -323,7 +323,7 @@ module tme_fme_track
   for (genvar slot = 0; slot < Slots; slot++) begin : g_pu_check
     a_slot_pu :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     slot_i[slot].valid |-> slot_pu_q[slot] == GroupPus'(1) << slot_i[slot].gp)
+                     slot_pu_q[slot] == (slot_i[slot].valid ? GroupPus'(1) << slot_i[slot].gp : '0))
     else $error("tme_fme_track: slot %0d PU decoded ahead differs from its tag", slot);
   end
 
