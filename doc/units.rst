@@ -482,8 +482,9 @@ or 50 macros of a RAM was too slow before layout. Synthesis would join these
 equal copies back into one register, so they carry the keep attribute.
 
 The tracker adds each slot's result into the sums of its PU. It decodes the PU
-of every result a cycle ahead from the tag one stage before the slot's output,
-so the sums start from a register rather than from the tag's compare.
+of every valid result a cycle ahead, from the slot's valid and tag one stage
+before its output, so the sums start from a register rather than from the
+valid and the compare of the tag.
 
 The horizontal pass does not pick the 15x15 window out of the patch. It filters
 all 16 rows of the patch at the nine positions where a window row can start,
