@@ -24,6 +24,12 @@ module tme_fme_satd
   typedef logic signed [19:0] coef_t;
   typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
 
+  // A 4x4 transform coefficient sums 16 residuals of Bits + 1 bits, so it is registered at
+  // Bits + 5 bits. Synthesis then drops the upper bits of the adder chains in front of it.
+  localparam int unsigned FourBits = Bits + 5;
+  typedef logic signed [FourBits-1:0] four_coef_t;
+  typedef four_coef_t [BlockSide-1:0][BlockSide-1:0] four_block_t;
+
   // Residual clip level, four times the 8-bit level at 10 bits and none at 0. The job's fields
   // hold for the whole job, so the level is registered ahead of its use. Each row of the block
   // gets its own kept copy of the level and its negation, because one register driving all 128
@@ -50,10 +56,10 @@ module tme_fme_satd
   // butterfly stages of the 8x8 transform are exactly these 4x4 transforms. The
   // SAD takes the residual before its clip, and its rows are added up here and summed in the
   // next stage.
-  logic                         valid_1_q;
-  logic                         quad_1_q;
-  block_t                       four_q;
-  logic   [BlockSide-1:0][12:0] sad_row_1_q;
+  logic                              valid_1_q;
+  logic                              quad_1_q;
+  four_block_t                       four_q;
+  logic        [BlockSide-1:0][12:0] sad_row_1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,7 +116,9 @@ module tme_fme_satd
           end
         end
       end
-      four_q <= m;
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) four_q[row][col] <= four_coef_t'(m[row][col]);
+      end
       quad_1_q <= quad_i;
       sad_row_1_q <= sad;
     end
@@ -133,9 +141,13 @@ module tme_fme_satd
 
   always_ff @(posedge clk_i) begin
     if (valid_1_q) begin
+      block_t four;
       block_t m;
       logic [15:0] sad_total;
-      m = four_q;
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) four[row][col] = coef_t'(four_q[row][col]);
+      end
+      m = four;
       sad_total = '0;
       for (int row = 0; row < BlockSide; row++) sad_total += 16'(sad_row_1_q[row]);
       for (int row = 0; row < BlockSide; row++) begin
@@ -160,7 +172,7 @@ module tme_fme_satd
       end
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
-          four_abs_q[row][col]  <= four_q[row][col] < 0 ? -four_q[row][col] : four_q[row][col];
+          four_abs_q[row][col]  <= four[row][col] < 0 ? -four[row][col] : four[row][col];
           eight_abs_q[row][col] <= m[row][col] < 0 ? -m[row][col] : m[row][col];
         end
       end
