@@ -41,3 +41,18 @@ export CAP_MARGIN = 20
 
 export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
+
+# tme_win: the macro placer put source and ring RAMs side by side, and the router could not fit
+# the wires of their facing pins on M4. The macros stand in two columns on the west and east edges
+# instead, facing the core, with a 6 um channel in front of their pins. The die is as tall as
+# the eight ring RAMs of the east column and leaves the cells about 72 um between the columns.
+# Pins go on the top and bottom edges only, because the macros cover the sides.
+ifeq ($(UNIT),tme_win)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 142.56 679.32
+export CORE_AREA = 2.16 2.16 140.4 677.16
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_win.tcl
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+endif
