@@ -49,8 +49,8 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 # Pins go on the top and bottom edges only, because the macros cover the sides.
 ifeq ($(UNIT),tme_win)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 142.56 679.32
-export CORE_AREA = 2.16 2.16 140.4 677.16
+export DIE_AREA = 0 0 142.56 684.72
+export CORE_AREA = 2.16 2.16 140.4 682.56
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_win.tcl
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2

@@ -13,6 +13,10 @@ set core_top [expr {[$core yMax] / double($dbu)}]
 # 0.048 um grid of M4 has every pin on a track. Every macro height is a multiple of that grid.
 set track 0.048
 
+# Stacked macros stand 0.48 um apart. The lowest pin of a macro is 0.048 um above its edge, and
+# the router could not keep its wire far enough from the obstruction of an abutting macro below.
+set gap 0.48
+
 proc snap {value step} {
   return [expr {round($value / $step) * $step}]
 }
@@ -80,7 +84,7 @@ foreach column [list $west $east] orientation {MY R0} {
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation \
       -exact
     $inst setPlacementStatus LOCKED
-    set y [snap [expr {$y + $height}] $track]
+    set y [snap [expr {$y + $height + $gap}] $track]
   }
 }
 
