@@ -45,7 +45,7 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 # tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
 # router could not fit their wires on M4 there. The macros stand in two columns on the left and
 # right edges instead, facing the core, with an 8 um channel in front of their pins. The die
-# holds the macros, the channels and the cells at about 45% of the rest. Pins go on the top and
+# holds the macros, their channels and the cells, which fill 38% of the core. Pins go on the top and
 # bottom edges only, because the macros cover the sides.
 ifeq ($(UNIT),tme_mvp)
 export CORE_UTILIZATION =
@@ -55,4 +55,7 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_mvp.tcl
 export MACRO_ROWS_HALO_X = 8
 export MACRO_ROWS_HALO_Y = 2
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+# Hold repair before routing aims 10 ps past zero, because the routed wires took 3.4 ps of hold
+# slack at BC from a short path between the trackers' registers
+export HOLD_SLACK_MARGIN = 10
 endif
