@@ -45,8 +45,8 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 # tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
 # router could not fit their wires on M4 there. The macros stand in two columns on the left and
 # right edges instead, facing the core, with an 8 um channel in front of their pins. The die
-# holds the macros, their channels and the cells, which fill 38% of the core. Pins go on the top and
-# bottom edges only, because the macros cover the sides.
+# holds the macros, their channels and the cells, which fill 38% of the core. Pins go on the top
+# and bottom edges only, because the macros cover the sides.
 ifeq ($(UNIT),tme_mvp)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 205.2 205.2

@@ -1,7 +1,4 @@
-# Macro placement of tme_mvp: two columns of five RAMs on the left and right edges of the core.
-# Every macro has its pins on one long side, so the left column is mirrored and both columns
-# face the core. The rows stop MACRO_ROWS_HALO_X short of that side, which leaves the pins a
-# channel of their own.
+# Macro columns of tme_mvp on the left and right edges of the core, pins facing inwards
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -11,7 +8,7 @@ set core_bottom [expr {[$core yMin] / double($dbu)}]
 set core_top [expr {[$core yMax] / double($dbu)}]
 
 # Pins sit 0.144 um apart from 0.06 um above the macro's edge, so a macro whose edge is on the
-# 0.048 um grid of M4 has every pin on a track
+# 0.048 um grid of M4 has every pin on a track.
 set track 0.048
 set gap 2.16
 
@@ -19,13 +16,13 @@ proc snap {value step} {
   return [expr {round($value / $step) * $step}]
 }
 
-# Each half of the results is a 2 x 2 array and the line buffer a column of two. A column takes
-# one half and one line macro, which sits in its middle.
-set columns {{} {}}
-set lines {}
+# Result halves and line buffer
+set results {}
+set line_macros {}
 foreach inst [find_macros] {
   set name [$inst getName]
-  if {[regexp {g_half\\?\[(\d)\\?\]\..*g_row\\?\[(\d)\\?\]\.g_col\\?\[(\d)\\?\]} $name -> half row col]} {
+  set result_pattern {g_half\\?\[(\d)\\?\]\..*g_row\\?\[(\d)\\?\]\.g_col\\?\[(\d)\\?\]}
+  if {[regexp $result_pattern $name -> half row col]} {
     dict set results $half [expr {2 * $row + $col}] $inst
   } elseif {[regexp {u_line\..*g_row\\?\[(\d)\\?\]} $name -> row]} {
     dict set line_macros $row $inst
@@ -37,6 +34,8 @@ if {[dict size $results] != 2 || [dict size $line_macros] != 2} {
   error "expected two result halves and two line macros"
 }
 
+# One half per column, with a line macro in its middle. The left column is mirrored so that its
+# pins face the core.
 foreach side {0 1} {
   set half [dict get $results $side]
   if {[dict size $half] != 4} {
@@ -68,6 +67,7 @@ foreach side {0 1} {
   }
 }
 
+# Placement for the log
 foreach inst [find_macros] {
   set box [$inst getBBox]
   puts [format "macro %s %s at %.3f %.3f" [$inst getName] [$inst getOrient] \
