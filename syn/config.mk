@@ -68,3 +68,21 @@ export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
 endif
+
+# tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
+# router could not fit their wires on M4 there. The macros stand in two columns on the left and
+# right edges instead, facing the core, with an 8 um channel in front of their pins. The die
+# holds the macros, their channels and the cells, which fill 38% of the core. Pins go on the top
+# and bottom edges only, because the macros cover the sides.
+ifeq ($(UNIT),tme_mvp)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 205.2 205.2
+export CORE_AREA = 2.16 2.16 203.04 203.04
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_mvp.tcl
+export MACRO_ROWS_HALO_X = 8
+export MACRO_ROWS_HALO_Y = 2
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+# Hold repair before routing aims 10 ps past zero, because the routed wires took 3.4 ps of hold
+# slack at BC from a short path between the trackers' registers
+export HOLD_SLACK_MARGIN = 10
+endif
