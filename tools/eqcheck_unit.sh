@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Equivalence of a unit's routed netlist to its RTL: BUILD UNIT NETLIST OUT_DIR [NAME=VALUE..]
+# EQUIV_BUDGET (seconds, 3000) and EQUIV_THREADS (1) size the search
 set -euo pipefail
 build=$1 unit=$2 netlist=$3 out=$4
 shift 4
@@ -30,7 +31,8 @@ coarse_cells: true
 clock: ['clk_i']
 reset: {rst_ni: 0}
 reset_cycles: 2
-budget_wall_s: 3000
+budget_wall_s: ${EQUIV_BUDGET:-3000}
+threads: ${EQUIV_THREADS:-1}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
