@@ -35,9 +35,11 @@ if [[ -n $duplicates ]]; then
   exit 2
 fi
 
-# The long runs start first and the unit tests last, so that no long run is left alone at the end
-awk '{print (/ \+long/ ? 0 : $3 == "tb" ? 1 : 2), NR, $0}' "$out/selected" | sort -k1,1n -k2,2n |
-  cut -d' ' -f3- > "$out/order"
+# The long runs start first, then the top-level tests of the large build, which take several times
+# as long as those of the small build, and the unit tests last, so that no long run is left alone
+# at the end. Within each group the runs from unknown values go first, being the slower.
+awk '{print (/ \+long/ ? 0 : $3 != "tb" ? 3 : $2 == "large" ? 1 : 2), ($6 == "-" ? 0 : 1), NR, $0}' \
+  "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
 
 # The prepare hook builds what the selected tests share. A test that lacks its part fails on its
 # own, so the others still run.
