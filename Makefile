@@ -55,8 +55,8 @@ test:
 	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
 # The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it. Each
-# model of the list is built once before its tests run, and a test keeps the two hours it had
-# while it included the build, since the long runs have not yet been timed in Verilator alone.
+# model of the list is built once, beside the tests, and a test starts once its own model is
+# built. A test keeps two hours, since its time includes the wait for its model.
 coverage:
 	rm -rf $(OUT)/coverage && mkdir -p $(OUT)
 	dv/coverage.sh tests > $(OUT)/coverage.list

@@ -79,10 +79,13 @@ dropped=(
 # the list at 1,482 s in Verilator, added no point either. dv/coverage_redundant.py shows all of
 # this on the coverage run of a revision.
 
+# The small build's top-level tests come first, because their model is built long before the
+# large one, and the runner keeps the list order within the top-level and unit tests.
 if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
-    awk '!($1 ~ /^formal_/ && $3 == "tb")'
+    awk '!($1 ~ /^formal_/ && $3 == "tb")' |
+    awk '{print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' | sort -k1,1n -k2,2n | cut -d' ' -f3-
   exit
 fi
 
@@ -96,6 +99,15 @@ if [[ $1 == report ]]; then
   fi
   rm -f "$out"/uncovered_*.txt
   missing=()
+
+  # Model builds, which ran beside the tests
+  built=$(find "$out/models" -mindepth 2 -maxdepth 2 -name 'V*' -type f -perm -u+x | wc -l)
+  all=$(find "$out/models" -mindepth 1 -maxdepth 1 -type d | wc -l)
+  cat "$out"/models/*/time 2> /dev/null | awk -v built="$built" -v all="$all" '
+    {wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
+    END {printf "%d of %d models built, the longest in %.0f s, in %.0f s of CPU time\n", built, all,
+      wall, cpu}'
+  ((built == all)) || status=1
 
   for build in small large; do
     data=()
@@ -226,6 +238,27 @@ model_dir() {
 # more, so we split them at 2,000 statements and compile the hot code at -O1 instead of -Os. On
 # the refinement unit's model that took 35% less CPU time to build, ran its long test as fast and
 # wrote the same coverage file.
+# Every model of this script is verilated with the same options, so they all compile the same
+# run-time library. The first model to need an object of it compiles it, and the others copy it,
+# which saves about 30 s of CPU time per model. The copy is newer than the model's makefile, so
+# make keeps it.
+share_runtime() {
+  local model=$1 top=$2 runtime object
+  runtime=$(dirname "$(dirname "$model")")/runtime
+  mkdir -p "$runtime"
+  for object in $(${MAKE:-make} -s -C "$model" -f "V$top.mk" \
+    --eval 'runtime_objects: ; @echo $(VK_GLOBAL_OBJS)' runtime_objects); do
+    (
+      flock 9
+      if [[ ! -f $runtime/$object ]]; then
+        ${MAKE:-make} -s -C "$model" -f "V$top.mk" "$object" &&
+          cp "$model/$object" "$runtime/$object.part" && mv "$runtime/$object.part" "$runtime/$object"
+      fi
+      cp "$runtime/$object" "$model/$object"
+    ) 9> "$runtime/$object.lock" || return
+  done
+}
+
 if [[ $1 == model ]]; then
   model=$2 build=$3 top=$4 lists=$5
   args=(-f rtl/macros_sim.f -f "rtl/tme_$build.f" "+define+TME_BUILD_${build^^}")
@@ -235,15 +268,18 @@ if [[ $1 == model ]]; then
   done
   mkdir -p "$model"
   TIMEFORMAT='%R %U %S'
+  status=0
   {
     time {
       verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
         -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
         --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
-        ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1
-      status=$?
+        share_runtime "$model" "$top" >> "$model/build.log" 2>&1 &&
+        ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1 ||
+        status=$?
     }
   } 2> "$model/time"
+  echo $status > "$model/status"
   if ((status)); then
     tail -20 "$model/build.log"
     exit 1
@@ -251,8 +287,9 @@ if [[ $1 == model ]]; then
   exit
 fi
 
-# Builds every model of a selected list once, ahead of its tests. One make call holds all
-# compiles, so the builds share JOBS slots instead of each taking JOBS of its own.
+# Builds every model of a selected list once, in the background, so that each test starts as soon
+# as its own model is built. One make call holds all compiles, so the builds share JOBS slots
+# instead of each taking JOBS of its own.
 if [[ $1 == build ]]; then
   selected=$2 out=$3
   mkdir -p "$out/models"
@@ -267,19 +304,22 @@ if [[ $1 == build ]]; then
     echo ".PHONY: all ${targets[*]}"
     echo "all: ${targets[*]}"
   } > "$out/models/Makefile"
-  make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all || status=$?
-  built=$(find "$out/models" -mindepth 2 -maxdepth 2 -name 'V*' -type f -perm -u+x | wc -l)
-  awk -v built="$built" -v all=${#targets[@]} '{wall = $1 > wall ? $1 : wall; cpu += $2 + $3}
-    END {printf "%d of %d models built, the longest in %.0f s, in %.0f s of CPU time\n", built, all,
-      wall, cpu}' "$out"/models/*/time
-  exit ${status:-0}
+  make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all \
+    > "$out/models/build.log" 2>&1 < /dev/null &
+  echo $! > "$out/models/pid"
+  exit
 fi
 
-# One test from its prebuilt model, with its own seed, random start state and coverage file
+# One test from its model, with its own seed, random start state and coverage file. The test
+# waits while the model is being built, and fails if the build failed or stopped.
 dir=$2 build=$4 top=$5 lists=$6 seed=$7
 shift 8
 model=$(model_dir "$(dirname "$dir")" "$build" "$top" "$lists")
-if [[ ! -x $model/V$top ]]; then
+builder=$(cat "$(dirname "$dir")/models/pid" 2> /dev/null || echo 0)
+while [[ ! -f $model/status ]] && kill -0 "$builder" 2> /dev/null; do
+  sleep 5
+done
+if [[ $(cat "$model/status" 2> /dev/null) != 0 || ! -x $model/V$top ]]; then
   echo "no model in $model, see its build.log"
   exit 1
 fi
