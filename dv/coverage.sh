@@ -237,7 +237,9 @@ model_dir() {
 # make call of 'build'. The compiler spends most of a build on a few functions of 50,000 lines and
 # more, so we split them at 2,000 statements and compile the hot code at -O1 instead of -Os. On
 # the refinement unit's model that took 35% less CPU time to build, ran its long test as fast and
-# wrote the same coverage file.
+# wrote the same coverage file. Every C++ file also loads the model's precompiled header, which is
+# 130 MB in the large build and takes about a second, so we write files of 60,000 statements
+# rather than 20,000.
 # Every model of this script is verilated with the same options, so they all compile the same
 # run-time library. The first model to need an object of it compiles it, and the others copy it,
 # which saves about 30 s of CPU time per model. The copy is newer than the model's makefile, so
@@ -273,7 +275,7 @@ if [[ $1 == model ]]; then
     time {
       verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
         -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
-        --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
+        --output-split 60000 --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
         share_runtime "$model" "$top" >> "$model/build.log" 2>&1 &&
         ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1 ||
         status=$?
@@ -315,8 +317,8 @@ fi
 dir=$2 build=$4 top=$5 lists=$6 seed=$7
 shift 8
 model=$(model_dir "$(dirname "$dir")" "$build" "$top" "$lists")
-builder=$(cat "$(dirname "$dir")/models/pid" 2> /dev/null || echo 0)
-while [[ ! -f $model/status ]] && kill -0 "$builder" 2> /dev/null; do
+builder=$(cat "$(dirname "$dir")/models/pid" 2> /dev/null || true)
+while [[ ! -f $model/status && -n $builder ]] && kill -0 "$builder" 2> /dev/null; do
   sleep 5
 done
 if [[ $(cat "$model/status" 2> /dev/null) != 0 || ! -x $model/V$top ]]; then
