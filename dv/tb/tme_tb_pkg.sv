@@ -836,6 +836,7 @@ package tme_tb_pkg;
   // Stream sink settings and the records it collects
   class tme_sink_state;
     int unsigned ready_pct = 100;
+    // After this percentage of accepted beats, the sink stalls for 1 to stall_max cycles
     int unsigned stall_max;
     int unsigned stall_pct;
     // From this beat of each record on, ready_pct gives way to slow_ready_pct (0 is off)

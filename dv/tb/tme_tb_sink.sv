@@ -16,6 +16,7 @@ module tme_tb_sink
 
   tme_record current;
   logic ready_q;
+  logic beat_taken;
   int unsigned stall_left;
 
   // Counts rising edges like the testbench top, so that both give the same cycle number
@@ -29,7 +30,7 @@ module tme_tb_sink
     end else begin
 
       // Accept a beat
-      if (rec_req_i.tvalid && ready_q) begin
+      if (beat_taken) begin
         if (current == null) begin
           current = new();
           current.first_cycle = cycle;
@@ -50,11 +51,13 @@ module tme_tb_sink
         end
       end
 
-      // Next ready
+      // Next ready. A stall may only begin after an accepted beat. Drawn on every cycle, stalls
+      // kept a sink that is ready one cycle in ten idle for nine tenths of the run, and the
+      // coverage simulator pays as much for an idle cycle as for a busy one.
       if (stall_left > 0) begin
         stall_left--;
         ready_q <= 1'b0;
-      end else if (state.stall_max > 0 && $urandom_range(99) < state.stall_pct) begin
+      end else if (state.stall_max > 0 && beat_taken && $urandom_range(99) < state.stall_pct) begin
         stall_left = $urandom_range(state.stall_max, 1);
         ready_q <= 1'b0;
       end else if (state.slow_from_beat > 0 && current != null &&
@@ -69,6 +72,7 @@ module tme_tb_sink
   always @(posedge clk_i) cycle <= cycle + 1;
 
   assign rec_rsp_o.tready = ready_q;
+  assign beat_taken = rec_req_i.tvalid && ready_q;
 
   always @(posedge clk_i) begin
     if (!rst_ni && rec_req_i.tvalid) $error("stream: TVALID high in reset");
