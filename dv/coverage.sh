@@ -82,7 +82,10 @@ dropped=(
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
 if [[ $1 == tests ]]; then
+  shift
+  names=$(IFS='|'; echo "${*:-[^[:space:]]+}")
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
+    grep -E "^[[:space:]]*($names)[[:space:]]" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
     awk '!($1 ~ /^formal_/ && $3 == "tb")' |
     awk '{print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' | sort -k1,1n -k2,2n | cut -d' ' -f3-
@@ -289,9 +292,8 @@ if [[ $1 == model ]]; then
   exit
 fi
 
-# Builds every model of a selected list once, in the background, so that each test starts as soon
-# as its own model is built. One make call holds all compiles, so the builds share JOBS slots
-# instead of each taking JOBS of its own.
+# Builds every model of a test list once. One make call holds all compiles, so the builds share
+# JOBS slots instead of each taking JOBS of its own.
 if [[ $1 == build ]]; then
   selected=$2 out=$3
   mkdir -p "$out/models"
@@ -306,14 +308,12 @@ if [[ $1 == build ]]; then
     echo ".PHONY: all ${targets[*]}"
     echo "all: ${targets[*]}"
   } > "$out/models/Makefile"
-  make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all \
-    > "$out/models/build.log" 2>&1 < /dev/null &
-  echo $! > "$out/models/pid"
-  exit
+  exec make -k --no-print-directory -j "${JOBS:-2}" -f "$out/models/Makefile" all \
+    > "$out/models/build.log" 2>&1 < /dev/null
 fi
 
 # One test from its model, with its own seed, random start state and coverage file. The test
-# waits while the model is being built, and fails if the build failed or stopped.
+# waits while its model is being built, and fails if the build failed or stopped.
 dir=$2 build=$4 top=$5 lists=$6 seed=$7
 shift 8
 model=$(model_dir "$(dirname "$dir")" "$build" "$top" "$lists")
