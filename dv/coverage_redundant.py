@@ -18,11 +18,12 @@ def seconds(path):
 
 
 def points(folder):
-    """The RTL lines, branch points and cover points that a test hit at least once"""
+    """The RTL lines, branch points and cover points of a test's model, and those it hit"""
     data = folder / "coverage.dat"
     info = folder / "hits.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(data)], check=True,
                    stdout=subprocess.DEVNULL)
+    every = set()
     hit = set()
     source = ""
     for line in info.read_text().splitlines():
@@ -32,10 +33,12 @@ def points(folder):
             continue
         elif line.startswith("DA:"):
             number, count = line[3:].split(",")[:2]
+            every.add(("line", source, number))
             if int(count) > 0:
                 hit.add(("line", source, number))
         elif line.startswith("BRDA:"):
             number, block, branch, count = line[5:].split(",")
+            every.add(("branch", source, number, block, branch))
             if count != "-" and int(count) > 0:
                 hit.add(("branch", source, number, block, branch))
 
@@ -45,9 +48,12 @@ def points(folder):
             continue
         body, count = line.rsplit(" ", 1)
         fields = body.split("'")[1].split("\x01")
-        if "t\x02covergroup" in fields and int(count) > 0:
-            hit.add(("cover",) + tuple(field[2:] for field in fields if field.startswith("h\x02")))
-    return hit
+        if "t\x02covergroup" in fields:
+            point = ("cover",) + tuple(field[2:] for field in fields if field.startswith("h\x02"))
+            every.add(point)
+            if int(count) > 0:
+                hit.add(point)
+    return every, hit
 
 
 def main():
@@ -69,31 +75,52 @@ def main():
             key = hashlib.md5(f"{build} {top} {lists}\n".encode()).hexdigest()[:12]
             models[f"{top}-{key}"].append(name)
         hits = collections.Counter()
-        for hit in tests.values():
+        for _, hit in tests.values():
             hits.update(hit)
 
-        # Whole models first, since leaving one out also saves its build, then single tests,
+        # Points each model carries, hit or not. A model leaves only if the others carry all of
+        # its points, since its own parameters can add branch points that no test hits.
+        carried = collections.Counter()
+        model_points = {}
+        for model, names in models.items():
+            model_points[model] = set().union(*(tests[name][0] for name in names))
+            carried.update(model_points[model])
+
+        def cpu(model):
+            return seconds(args.out / "models" / model / "time") + sum(
+                seconds(args.out / name / "time") for name in models[model])
+
+        # Whole models first, the costliest in build and run time first, then single tests,
         # the longest first
         left_out = []
-        for model in sorted(models, key=lambda m: seconds(args.out / "models" / m / "time"),
-                            reverse=True):
+        dropped_models = []
+        for model in sorted(models, key=cpu, reverse=True):
             trial = hits.copy()
             for name in models[model]:
-                trial.subtract(tests[name])
-            if all(trial[hit] > 0 for name in models[model] for hit in tests[name]):
+                trial.subtract(tests[name][1])
+            if all(trial[hit] > 0 for name in models[model] for hit in tests[name][1]) and all(
+                    carried[point] > 1 for point in model_points[model]):
                 hits = trial
+                carried.subtract(model_points[model])
                 left_out += models[model]
-                build_time = seconds(args.out / "models" / model / "time")
-                print(f"{build}: model {model} adds nothing ({build_time:.0f} s to build)")
+                dropped_models.append(model)
+                print(f"{build}: model {model} adds nothing ({cpu(model):.0f} s to build and run)")
         for name in sorted(tests, key=lambda n: seconds(args.out / n / "time"), reverse=True):
-            if name not in left_out and all(hits[hit] > 1 for hit in tests[name]):
-                hits.subtract(tests[name])
-                left_out.append(name)
+            if name in left_out or not all(hits[hit] > 1 for hit in tests[name][1]):
+                continue
+            model = next(m for m in models if name in models[m])
+            if all(other in left_out for other in models[model] if other != name):
+                if not all(carried[point] > 1 for point in model_points[model]):
+                    continue
+                carried.subtract(model_points[model])
+            hits.subtract(tests[name][1])
+            left_out.append(name)
         for name in left_out:
             print(f"{build}: {name} adds nothing ({seconds(args.out / name / 'time'):.0f} s)")
         kept = sum(1 for count in hits.values() if count > 0)
+        every = sum(1 for count in carried.values() if count > 0)
         print(f"{build}: {len(left_out)} of {len(tests)} tests add nothing, and the others still "
-              f"hit all {kept} points")
+              f"hit all {kept} points of {every}")
 
 
 if __name__ == "__main__":
