@@ -88,7 +88,8 @@ if [[ $1 == tests ]]; then
     grep -E "^[[:space:]]*($names)[[:space:]]" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
     awk '!($1 ~ /^formal_/ && $3 == "tb")' |
-    awk '{print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' | sort -k1,1n -k2,2n | cut -d' ' -f3-
+    awk '{print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' | sort -k1,1n -k2,2n |
+    cut -d' ' -f3-
   exit
 fi
 
@@ -257,7 +258,8 @@ share_runtime() {
       flock 9
       if [[ ! -f $runtime/$object ]]; then
         ${MAKE:-make} -s -C "$model" -f "V$top.mk" "$object" &&
-          cp "$model/$object" "$runtime/$object.part" && mv "$runtime/$object.part" "$runtime/$object"
+          cp "$model/$object" "$runtime/$object.part" &&
+          mv "$runtime/$object.part" "$runtime/$object"
       fi
       cp "$runtime/$object" "$model/$object"
     ) 9> "$runtime/$object.lock" || return
@@ -278,7 +280,8 @@ if [[ $1 == model ]]; then
     time {
       verilator --cc --exe --main --timing --coverage-line --coverage-user --assert -Wno-fatal \
         -Wno-lint -Wno-style --x-assign unique --x-initial unique --output-split-cfuncs 2000 \
-        --output-split 60000 --top-module "$top" -Mdir "$model" "${args[@]}" > "$model/build.log" 2>&1 &&
+        --output-split 60000 --top-module "$top" -Mdir "$model" "${args[@]}" \
+        > "$model/build.log" 2>&1 &&
         share_runtime "$model" "$top" >> "$model/build.log" 2>&1 &&
         ${MAKE:-make} -s -C "$model" -f "V$top.mk" OPT_FAST=-O1 >> "$model/build.log" 2>&1 ||
         status=$?
