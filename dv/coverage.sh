@@ -296,18 +296,23 @@ if [[ $1 == model ]]; then
 fi
 
 # Builds every model of a test list once. One make call holds all compiles, so the builds share
-# JOBS slots instead of each taking JOBS of its own.
+# JOBS slots instead of each taking JOBS of its own. The unit models wait for the top-level
+# models, whose tests are most of the run, so that those get every slot while they compile.
 if [[ $1 == build ]]; then
   selected=$2 out=$3
   mkdir -p "$out/models"
-  targets=()
+  targets=() tops=()
   {
     while read -r _ build top lists _; do
       model=$(model_dir "$out" "$build" "$top" "$lists")
       [[ " ${targets[*]} " == *" $model "* ]] && continue
       targets+=("$model")
+      [[ $top == tb ]] && tops+=("$model")
       printf '%s:\n\t+@%s model %s %s %s %s\n' "$model" "$0" "$model" "$build" "$top" "$lists"
     done < "$selected"
+    for model in "${targets[@]}"; do
+      [[ " ${tops[*]} " == *" $model "* ]] || echo "$model: | ${tops[*]}"
+    done
     echo ".PHONY: all ${targets[*]}"
     echo "all: ${targets[*]}"
   } > "$out/models/Makefile"
