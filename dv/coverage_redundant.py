@@ -17,14 +17,18 @@ def seconds(path):
         return 0.0
 
 
-def points(folder):
-    """The RTL lines, branch points and cover points of a test's model, and those it hit"""
+def points(folder, model):
+    """The RTL lines, branch points and cover points of a test's model, and those it hit. The
+    report counts a branch point once per instance, and the instances of a line's branch give
+    lines of the same text in the info file, so a branch point is named by its model and its
+    place among them."""
     data = folder / "coverage.dat"
     info = folder / "hits.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(data)], check=True,
                    stdout=subprocess.DEVNULL)
     every = set()
     hit = set()
+    seen = collections.Counter()
     source = ""
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
@@ -38,9 +42,12 @@ def points(folder):
                 hit.add(("line", source, number))
         elif line.startswith("BRDA:"):
             number, block, branch, count = line[5:].split(",")
-            every.add(("branch", source, number, block, branch))
+            point = ("branch", model, source, number, block, branch)
+            seen[point] += 1
+            point += (seen[point],)
+            every.add(point)
             if count != "-" and int(count) > 0:
-                hit.add(("branch", source, number, block, branch))
+                hit.add(point)
 
     # Cover points as the report reads them: the hierarchy field names the bin
     for line in data.read_text(errors="replace").splitlines():
@@ -56,12 +63,33 @@ def points(folder):
     return every, hit
 
 
+def totals(out, names, build):
+    """RTL lines and branch points, hit and in all, of the merged data of some tests"""
+    info = out / f"redundant_{build}.info"
+    subprocess.run(["verilator_coverage", "--write-info", str(info)] +
+                   [str(out / name / "coverage.dat") for name in names], check=True,
+                   stdout=subprocess.DEVNULL)
+    counts = collections.Counter()
+    source = ""
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = line[3:]
+        elif source.startswith("rtl/") and line.startswith(("DA:", "BRDA:")):
+            kind, fields = line.split(":", 1)
+            count = fields.split(",")[-1 if kind == "BRDA" else 1]
+            counts[kind] += 1
+            if count != "-" and int(count) > 0:
+                counts[kind + " hit"] += 1
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", type=pathlib.Path, help="folder of a finished coverage run")
     args = parser.parse_args()
 
     rows = [line.split() for line in (args.out / "selected").read_text().splitlines() if line]
+    status = 0
     for build in ("small", "large"):
         tests = {}
         models = collections.defaultdict(list)
@@ -71,15 +99,15 @@ def main():
             if not (args.out / name / "coverage.dat").exists():
                 print(f"{build}: {name} has no coverage data", file=sys.stderr)
                 continue
-            tests[name] = points(args.out / name)
             key = hashlib.md5(f"{build} {top} {lists}\n".encode()).hexdigest()[:12]
+            tests[name] = points(args.out / name, f"{top}-{key}")
             models[f"{top}-{key}"].append(name)
         hits = collections.Counter()
         for _, hit in tests.values():
             hits.update(hit)
 
         # Points each model carries, hit or not. A model leaves only if the others carry all of
-        # its points, since its own parameters can add branch points that no test hits.
+        # its points, so a model with branch points of its own stays.
         carried = collections.Counter()
         model_points = {}
         for model, names in models.items():
@@ -121,6 +149,18 @@ def main():
         every = sum(1 for count in carried.values() if count > 0)
         print(f"{build}: {len(left_out)} of {len(tests)} tests add nothing, and the others still "
               f"hit all {kept} points of {every}")
+
+        # The report merges the data of a build, which can count points apart that the tests'
+        # own files name alike, so the merged totals decide
+        if tests and left_out:
+            before = totals(args.out, tests, build)
+            after = totals(args.out, [name for name in tests if name not in left_out], build)
+            if before != after:
+                print(f"{build}: the merged data differ without these tests, lines and branches "
+                      f"{dict(before)} against {dict(after)}")
+                status = 1
+
+    return status
 
 
 if __name__ == "__main__":
