@@ -99,13 +99,26 @@ module tme_regs_tables
       .rdata_o(ram_rdata)
   );
 
+  // Written bits of both read addresses are looked up side by side, and the APB decode only picks
+  // one at the end. Decoding the read first and then looking up the multiplexed address missed the
+  // clock from PADDR in the large build.
+  logic step_read_written;
+  logic fetch_read_written;
+
+  assign step_read_written  = word_written_q[step_read_addr_i];
+  assign fetch_read_written = word_written_q[fetch_addr_i];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_written_q <= '0;
       read_written_q <= 1'b0;
     end else begin
       if (step_write_i) word_written_q[step_write_addr_i] <= 1'b1;
-      if (ram_en && !step_write_i) read_written_q <= word_written_q[ram_addr];
+      if (step_read_i) begin
+        read_written_q <= step_read_written;
+      end else if (fetch_valid_i && !step_write_i) begin
+        read_written_q <= fetch_read_written;
+      end
     end
   end
 
