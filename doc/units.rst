@@ -732,8 +732,8 @@ Ports
        masked
    * - src_next_en_o[S], src_next_y_o
      - out
-     - The source request of the next cycle, which does not depend on this
-       cycle's grants
+     - The source request of the next cycle, given this cycle's grants,
+       which can end the region and start the next one
    * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
      - out, in, out, out
      - Final-prediction stream to tme_bi
