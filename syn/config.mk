@@ -41,3 +41,12 @@ export CAP_MARGIN = 20
 
 export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
+
+# tme_fme's 73 RAM macros have their pins on one long side, so our own script places them in
+# back-to-back column pairs with the pins facing wide channels. The macro placer had put other
+# units' macros side by side, where the router could not reach the pins on M4. The die is a
+# little larger than the others' to give each channel room.
+ifeq ($(UNIT),tme_fme)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
+export CORE_UTILIZATION = 40
+endif

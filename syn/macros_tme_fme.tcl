@@ -1,0 +1,105 @@
+# Macro placement of tme_fme: four back-to-back column pairs across the core
+#
+# Every RAM macro has its signal pins on one long side, on M4, and the router cannot reach
+# them where two macros stand side by side with pins facing a back. So we stack the macros in
+# columns, join two columns back to back, and turn each column's pins away from its partner
+# into a wide channel of standard cells. Each patch RAM fills one pair, and the result and
+# table RAMs share the last.
+
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+# Grids of the placement
+# An x on 0.432 um is on the site and the M3 and M5 tracks. A y on 2.16 um is on the rows and
+# puts every pin of an unmirrored macro on an M4 track.
+set x_grid 0.432
+set y_grid 2.16
+
+proc snap {value grid} {
+  return [expr {round($value / $grid) * $grid}]
+}
+
+# Macros by group, in the order of the pairs
+set groups {}
+foreach ram {0 1 2} {
+  set names {}
+  foreach inst [find_macros] {
+    set name [$inst getName]
+    if {[regexp {u_patches\..*g_ram\\?\[(\d+)\\?\]} $name -> index] && $index == $ram} {
+      lappend names $name
+    }
+  }
+  lappend groups $names
+}
+set names {}
+foreach inst [find_macros] {
+  set name [$inst getName]
+  if {[string match "*u_table.*" $name] || [string match "*u_result.*" $name]} {
+    lappend names $name
+  }
+}
+lappend groups $names
+
+set placed 0
+foreach names $groups {
+  incr placed [llength $names]
+}
+if {$placed != [llength [find_macros]]} {
+  error "macros_tme_fme: $placed of [llength [find_macros]] macros belong to a column pair"
+}
+
+# Column order by RAM, then by its column and row of macros
+proc column_key {name} {
+  set row 0
+  set column 0
+  regexp {g_row\\?\[(\d+)\\?\]} $name -> row
+  regexp {g_col\\?\[(\d+)\\?\]} $name -> column
+  return [format "%s %04d %04d" [regsub {g_macros.*} $name ""] $column $row]
+}
+
+proc by_column {a b} {
+  return [string compare [column_key $a] [column_key $b]]
+}
+
+set pairs [llength $groups]
+set pair_pitch [expr {($core_ux - $core_lx) / $pairs}]
+
+set pair_index 0
+foreach names $groups {
+  set names [lsort -command by_column $names]
+  set half [expr {([llength $names] + 1) / 2}]
+  set columns [list [lrange $names 0 [expr {$half - 1}]] [lrange $names $half end]]
+  set center [snap [expr {$core_lx + ($pair_index + 0.5) * $pair_pitch}] $x_grid]
+
+  foreach column $columns side {west east} {
+    set master [[[$block findInst [lindex $column 0]] getMaster] getName]
+    set width [expr {double([[[$block findInst [lindex $column 0]] getMaster] getWidth]) / $dbu}]
+    set height [expr {double([[[$block findInst [lindex $column 0]] getMaster] getHeight]) / $dbu}]
+
+    # Pins face west in R0, east in MY
+    if {$side eq "west"} {
+      set x [expr {floor(($center - $width) / $x_grid) * $x_grid}]
+      set orientation R0
+    } else {
+      set x $center
+      set orientation MY
+    }
+
+    set pitch [expr {ceil($height / $y_grid) * $y_grid}]
+    set y [snap [expr {($core_ly + $core_uy - [llength $column] * $pitch) / 2}] $y_grid]
+    foreach name $column {
+      place_macro -macro_name $name -location [list $x $y] -orientation $orientation -exact
+      [$block findInst $name] setPlacementStatus FIRM
+      set y [expr {$y + $pitch}]
+    }
+  }
+  incr pair_index
+}
+
+puts "macros_tme_fme: [llength [find_macros]] macros in $pairs column pairs, core\
+  [format %.1f [expr {$core_ux - $core_lx}]] um by [format %.1f [expr {$core_uy - $core_ly}]] um"
