@@ -15,10 +15,17 @@ set core_ux [expr {double([$core xMax]) / $dbu}]
 set core_uy [expr {double([$core yMax]) / $dbu}]
 
 # Grids of the placement
-# An x on 0.432 um is on the site and the M3 and M5 tracks. A y on 2.16 um is on the rows and
-# puts every pin of an unmirrored macro on an M4 track.
+# The pair's centre is on the sites. A y on 2.16 um is on the rows and puts every pin on an M4
+# track.
 set x_grid 0.432
 set y_grid 2.16
+
+# Pins off the M5 tracks
+# The west column's pins must lie between M5 tracks as the east column's do. Where a pin sits
+# on a track the router drops a via onto it, and the via's M4 pad breaks the spacing to the
+# macro's own M4 blockage 76 nm away.
+set m5_pitch 0.048
+set pin_half_width 0.012
 
 proc snap {value grid} {
   return [expr {round($value / $grid) * $grid}]
@@ -83,7 +90,8 @@ foreach names $groups {
 
     # Pins face west in R0, east in MY
     if {$side eq "west"} {
-      set x [expr {floor(($center - $width) / $x_grid) * $x_grid}]
+      set offset [expr {fmod($center + $width - 2 * $pin_half_width, $m5_pitch)}]
+      set x [expr {floor(($center - $width - $offset) / $m5_pitch) * $m5_pitch + $offset}]
       set orientation R0
     } else {
       set x $center
