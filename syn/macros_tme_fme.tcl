@@ -1,10 +1,4 @@
-# Macro placement of tme_fme: four back-to-back column pairs across the core
-#
-# Every RAM macro has its signal pins on one long side, on M4, and the router cannot reach
-# them where two macros stand side by side with pins facing a back. So we stack the macros in
-# columns, join two columns back to back, and turn each column's pins away from its partner
-# into a wide channel of standard cells. Each patch RAM fills one pair, and the result and
-# table RAMs share the last.
+# Macro placement of tme_fme in back-to-back column pairs
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -15,7 +9,7 @@ set core_ux [expr {double([$core xMax]) / $dbu}]
 set core_uy [expr {double([$core yMax]) / $dbu}]
 
 # Grids of the placement
-# The pair's centre is on the sites. A y on 2.16 um is on the rows and puts every pin on an M4
+# The center of a pair is on the sites. A y on 2.16 um is on the rows and puts every pin on an M4
 # track.
 set x_grid 0.432
 set y_grid 2.16
@@ -73,6 +67,11 @@ proc by_column {a b} {
   return [string compare [column_key $a] [column_key $b]]
 }
 
+# Column pairs across the core
+# The macros have all their signal pins on one long side, on M4, and the router cannot reach
+# pins that face another macro's back. So we join two columns back to back and turn each
+# column's pins away from its partner into a wide channel of cells. Each patch RAM fills one
+# pair, and the result and table RAMs share the last.
 set pairs [llength $groups]
 set pair_pitch [expr {($core_ux - $core_lx) / $pairs}]
 
@@ -84,7 +83,6 @@ foreach names $groups {
   set center [snap [expr {$core_lx + ($pair_index + 0.5) * $pair_pitch}] $x_grid]
 
   foreach column $columns side {west east} {
-    set master [[[$block findInst [lindex $column 0]] getMaster] getName]
     set width [expr {double([[[$block findInst [lindex $column 0]] getMaster] getWidth]) / $dbu}]
     set height [expr {double([[[$block findInst [lindex $column 0]] getMaster] getHeight]) / $dbu}]
 
