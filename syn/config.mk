@@ -42,6 +42,18 @@ export CAP_MARGIN = 20
 export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 
+ifeq ($(UNIT),tme_hv)
+# Hold repair before routing aims 10 ps past zero, because the routed wires of an earlier layout
+# left its input paths 8.2 ps short of hold at BC
+export HOLD_SLACK_MARGIN = 10
+endif
+
+ifeq ($(UNIT),tme_rd)
+# The macro placer set the two burst address macros side by side with their pins facing each
+# other 5 um apart, where the router left 183 violations on M4
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_rd.tcl
+endif
+
 # tme_fme's 73 RAM macros have their pins on one long side, so our own script places them in
 # back-to-back column pairs with the pins facing wide channels. The macro placer had put other
 # units' macros side by side, where the router could not reach the pins on M4. The die is a
