@@ -54,6 +54,39 @@ ifeq ($(UNIT),tme_rd)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_rd.tcl
 endif
 
+# tme_win: the macro placer put source and ring RAMs side by side, and the router could not fit
+# the wires of their facing pins on M4. The macros stand in two columns on the west and east edges
+# instead, facing the core, with a 6 um channel in front of their pins. The die is as tall as
+# the eight ring RAMs of the east column and leaves the cells about 72 um between the columns.
+# Pins go on the top and bottom edges only, because the macros cover the sides.
+ifeq ($(UNIT),tme_win)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 142.56 684.72
+export CORE_AREA = 2.16 2.16 140.4 682.56
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_win.tcl
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+endif
+
+# tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
+# router could not fit their wires on M4 there. The macros stand in two columns on the left and
+# right edges instead, facing the core, with an 8 um channel in front of their pins. The die
+# holds the macros, their channels and the cells, which fill 38% of the core. Pins go on the top
+# and bottom edges only, because the macros cover the sides.
+ifeq ($(UNIT),tme_mvp)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 205.2 205.2
+export CORE_AREA = 2.16 2.16 203.04 203.04
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_mvp.tcl
+export MACRO_ROWS_HALO_X = 8
+export MACRO_ROWS_HALO_Y = 2
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+# Hold repair before routing aims 10 ps past zero, because the routed wires took 3.4 ps of hold
+# slack at BC from a short path between the trackers' registers
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # tme_fme's 73 RAM macros have their pins on one long side, so our own script places them in
 # back-to-back column pairs with the pins facing wide channels. The macro placer had put other
 # units' macros side by side, where the router could not reach the pins on M4. The die is a
