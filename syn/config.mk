@@ -87,11 +87,13 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:*
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# tme_fme's 73 RAM macros have their pins on one long side, so our own script places them in
-# back-to-back column pairs with the pins facing wide channels. The macro placer had put other
-# units' macros side by side, where the router could not reach the pins on M4. The die is a
-# little larger than the others' to give each channel room.
+# tme_fme: the macro placer would set RAM macros side by side, where the router cannot reach
+# their pins on M4. The 73 macros stand in four back-to-back column pairs across the core instead,
+# each column's pins facing a wide channel of cells. Rows stop 4 um short of the macros so that
+# the wires from the pins have room to turn, and the die is a little larger than the others' to
+# give each channel room.
 ifeq ($(UNIT),tme_fme)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
+export MACRO_ROWS_HALO_X = 4
 export CORE_UTILIZATION = 40
 endif
