@@ -21,6 +21,10 @@ set y_grid 2.16
 set m5_pitch 0.048
 set pin_half_width 0.012
 
+# Backs of a pair at least 0.2 um apart, because the router counts the spacing between the two
+# macros' blockages on M1 to M3, and 8 nm broke it at every macro
+set back_gap 0.2
+
 proc snap {value grid} {
   return [expr {round($value / $grid) * $grid}]
 }
@@ -89,7 +93,7 @@ foreach names $groups {
     # Pins face west in R0, east in MY
     if {$side eq "west"} {
       set offset [expr {fmod($center + $width - 2 * $pin_half_width, $m5_pitch)}]
-      set x [expr {floor(($center - $width - $offset) / $m5_pitch) * $m5_pitch + $offset}]
+      set x [expr {floor(($center - $width - $back_gap - $offset) / $m5_pitch) * $m5_pitch + $offset}]
       set orientation R0
     } else {
       set x $center
