@@ -3,15 +3,14 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: $0 -s 'HOOK [ARGS]' [-p 'PREPARE [ARGS]'] -o OUT_DIR [-n TEST].." >&2
+  echo "usage: $0 -s 'HOOK [ARGS]' -o OUT_DIR [-n TEST].." >&2
   exit 2
 }
 
-hook='' prepare='' out='' names=()
-while getopts s:p:o:n: opt; do
+hook='' out='' names=()
+while getopts s:o:n: opt; do
   case $opt in
     s) hook=$OPTARG ;;
-    p) prepare=$OPTARG ;;
     o) out=$OPTARG ;;
     n) names+=("$OPTARG") ;;
     *) usage ;;
@@ -40,14 +39,6 @@ fi
 # at the end. Within each group the runs from unknown values go first, being the slower.
 awk '{print (/ \+long/ ? 0 : $3 != "tb" ? 3 : $2 == "large" ? 1 : 2), ($6 == "-" ? 0 : 1), NR, $0}' \
   "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
-
-# The prepare hook builds what the selected tests share. A test that lacks its part fails on its
-# own, so the others still run.
-prepared=0
-if [[ -n $prepare ]]; then
-  # shellcheck disable=SC2086
-  $prepare "$out/order" "$out" || prepared=$?
-fi
 
 # One folder per test, holding its log and exit code
 run_one() {
@@ -99,7 +90,6 @@ while read -r name _; do
   fi
 done < "$out/selected"
 ((known_failed)) && echo "$known_failed known issues failed as listed"
-((prepared)) && echo "the prepare step failed with exit $prepared"
 echo "tests took $cpu_total s of CPU time"
 echo "$passed passed, $failed failed"
-((failed == 0 && prepared == 0))
+((failed == 0))
