@@ -1,0 +1,796 @@
+Tealby-ME implementation results
+================================
+
+Both builds are synthesized as whole blocks at the ASAP7 slow corner for
+384 MHz (2,604 ps), with every unit kept as a module of its own. The layout is
+made unit by unit from each unit's module in that netlist, with one config
+(``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
+below are those of the current RTL, and each names the make target that
+measured it. The throughput and accuracy figures are given in the README.
+
+Synthesis
+---------
+
+``make synth`` aims at 85% of the period and writes a table per unit
+(``units.txt`` in its output folder). Units placed twice, one per lane, are
+counted together.
+
+.. list-table:: Small build by unit (``make synth-small``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area, um2
+     - Registers
+     - Macros
+     - Macro bits
+   * - tme_regs
+     - 22,484
+     - 4,005
+     - 6,157
+     - 1
+     - 8,192
+   * - tme_rd
+     - 24,110
+     - 4,055
+     - 6,275
+     - 2
+     - 16,384
+   * - tme_win
+     - 44,636
+     - 41,630
+     - 9,155
+     - 20
+     - 851,968
+   * - tme_hv
+     - 102,316
+     - 40,722
+     - 19,884
+     - 356
+     - 603,008
+   * - tme_sad
+     - 15,203
+     - 2,082
+     - 2,274
+     - 0
+     - 0
+   * - tme_seq
+     - 3,790
+     - 525
+     - 668
+     - 0
+     - 0
+   * - tme_mvp
+     - 76,110
+     - 13,486
+     - 16,812
+     - 10
+     - 81,920
+   * - tme_fme
+     - 287,348
+     - 61,455
+     - 37,100
+     - 73
+     - 598,016
+   * - tme_out
+     - 9,459
+     - 1,485
+     - 2,502
+     - 0
+     - 0
+   * - top glue
+     - 5,116
+     - 743
+     - 1,416
+     - 0
+     - 0
+   * - Total
+     - 590,572
+     - 170,188
+     - 102,243
+     - 462
+     - 2,159,488
+
+.. list-table:: Large build by unit (``make synth-large``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area, um2
+     - Registers
+     - Macros
+     - Macro bits
+   * - tme_regs
+     - 23,082
+     - 4,098
+     - 6,172
+     - 1
+     - 8,192
+   * - tme_rd
+     - 24,530
+     - 4,108
+     - 6,403
+     - 2
+     - 16,384
+   * - tme_win
+     - 402,194
+     - 170,484
+     - 21,144
+     - 1,584
+     - 2,802,688
+   * - tme_hv
+     - 244,564
+     - 112,198
+     - 43,490
+     - 1,084
+     - 1,842,688
+   * - tme_sad
+     - 92,434
+     - 12,242
+     - 9,844
+     - 0
+     - 0
+   * - tme_seq
+     - 7,717
+     - 1,057
+     - 1,336
+     - 0
+     - 0
+   * - tme_mvp
+     - 306,180
+     - 51,633
+     - 72,098
+     - 28
+     - 229,376
+   * - tme_fme
+     - 2,049,624
+     - 395,539
+     - 247,242
+     - 434
+     - 1,916,928
+   * - tme_bi
+     - 141,912
+     - 24,912
+     - 36,352
+     - 8
+     - 32,768
+   * - tme_out
+     - 12,654
+     - 1,998
+     - 3,295
+     - 0
+     - 0
+   * - top glue
+     - 6,864
+     - 980
+     - 1,826
+     - 0
+     - 0
+   * - Total
+     - 3,311,755
+     - 779,248
+     - 449,202
+     - 3,141
+     - 6,849,024
+
+The slacks below are taken before layout repair, with an ideal clock and wires
+estimated by fan-out.
+
+.. list-table:: Whole-block timing at 384 MHz
+   :header-rows: 1
+
+   * - Build
+     - Worst setup slack, ps
+     - Worst endpoint
+     - Run
+     - Measured by
+   * - Small
+     - +141.6
+     - read engine (``tme_rd``)
+     - about 10 minutes, 1.8 GB
+     - ``make synth-small``
+   * - Large
+     - -3.2
+     - ``u_satd.four_q`` in one refinement slot of ``tme_fme``
+     - 2,295 s of CPU time, 9.7 GB
+     - ``make synth-large``
+
+The large build's one failing endpoint is a 4x4 transform register of the
+SATD block, on a path from the interpolator's output through the transform's
+adders. Synthesis's own estimate of the layout meets the clock there with
+144 ps to spare. ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M
+cells), and its eight interpolators make up about half of it. Because of its
+peak memory, the large run must have no other large job beside it.
+
+In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
+of at most seven macros, and every piece has its own registers for the read
+and write enables and addresses, which the issue and loader logic present a
+cycle ahead. A single driver for the read address of all 20 macros of a RAM
+missed the clock by about 640 ps.
+
+A unit can also be synthesized alone, with half the period on every port
+(``SYNTH_TOP``, and ``SYNTH_PARAMS=Cfg=tme_pkg::TmeCfgLarge`` for a unit of
+the large build). tme_seq and tme_out have no path from an input port straight
+to an output port.
+
+.. list-table:: Units synthesized alone
+   :header-rows: 1
+
+   * - Unit
+     - Small build slack, ps
+     - Large build slack, ps
+     - Measured by
+   * - tme_win
+     - (not run alone)
+     - +4.7
+     - ``make synth-large SYNTH_TOP=tme_win``
+   * - tme_seq
+     - +269.8
+     - +271.4
+     - ``make synth-small SYNTH_TOP=tme_seq``, and the same for large
+   * - tme_out
+     - +308.2
+     - +347.3
+     - ``make synth-small SYNTH_TOP=tme_out``, and the same for large
+
+Layout
+------
+
+``make pnr UNIT=... BUILD=small`` cuts one unit's module out of the
+synthesized block and lays it out with the stock OpenROAD flow, and ``make
+equiv`` proves the routed netlist equal to the unit's RTL. Every unit is timed
+at the slow (WC) and fast (BC) corners. The layout report
+(``syn/layout_report.py``) fails on a missing figure, a router violation, an
+unrouted net, a negative slack, or a slew or capacitance violation.
+Design-rule repair aims 20% inside the slew and capacitance limits, because
+the extracted wires after routing load the drivers more than the placement
+estimate does.
+
+tme_bi exists only in the large build. It is synthesized alone first, where
+the design name selects its port budgets, and laid out with ``BUILD=large``::
+
+   DESIGN_NAME=tme_bi make synth-large SYNTH_TOP=tme_bi SYNTH_PARAMS=Cfg=tme_pkg::TmeCfgLarge
+   make pnr UNIT=tme_bi BUILD=large
+
+Port budgets
+~~~~~~~~~~~~
+
+Every unit port takes half the period on each side, so two units that meet at
+a port never assume more than one period between them. Three boundaries split
+the period differently, each with its reason in the SDC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Driver
+     - Receiver
+     - Reason
+   * - Final-prediction valid, tme_fme to tme_bi
+     - 20%
+     - 80%
+     - The driver sends a flop's output straight to the port, and tme_bi
+       passes it into ``ready_o`` in the same cycle.
+   * - Abort, tme_regs to every unit
+     - 20%
+     - 80%
+     - The driver sends a flop's output straight to the port.
+   * - Window data, tme_win to tme_fme
+     - 80%
+     - 20%
+     - tme_win selects, shifts and pads a RAM read on its way to the port,
+       while tme_fme lands every sample straight in a register.
+
+The minimum input delay of a unit counts from the clock's arrival at one of its
+own flops plus a fast clock-to-Q (32 ps). In the whole block the neighbour
+that drives the port hangs on the same balanced tree. A fixed delay from the
+ideal edge would be far too early for the large units, whose own trees reach
+their flops 160 ps to 460 ps after the edge at WC, and would fill their inputs
+with hold buffers. Note that the clock uncertainty of 50 ps also applies to
+hold, so every unit still buffers its short paths.
+
+Unit layouts
+~~~~~~~~~~~~
+
+Every layout in the table was made with the current SDC and the current RTL of
+its unit.
+
+.. list-table:: Unit layouts (``make pnr``, ``make equiv``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Router DRC
+     - Setup slack WC / BC, ps
+     - Hold slack WC / BC, ps
+     - Slew / cap violations
+     - Routed netlist equal to RTL
+   * - tme_regs
+     - 68,463
+     - 0
+     - 126.2 / 286.0
+     - 48.5 / 7.4
+     - 0 / 0
+     - yes
+   * - tme_seq
+     - 11,183
+     - 0
+     - 182.7 / 738.1
+     - 36.4 / 5.7
+     - 0 / 0
+     - yes
+   * - tme_out
+     - 28,481
+     - 0
+     - 417.6 / 871.6
+     - 41.9 / 5.1
+     - 0 / 0
+     - yes
+   * - tme_sad
+     - 42,778
+     - 0
+     - 396.2 / 849.6
+     - 64.2 / 4.7
+     - 0 / 0
+     - yes
+   * - tme_rd
+     - 67,807
+     - 0
+     - 707.2 / 947.9
+     - 49.6 / 6.9
+     - 0 / 0
+     - yes
+   * - tme_hv
+     - 372,531
+     - 0
+     - 217.5 / 685.9
+     - 36.6 / 5.9
+     - 0 / 0
+     - yes
+   * - tme_bi (large build)
+     - 416,397
+     - 0
+     - 412.9 / 643.0
+     - 23.4 / 3.4
+     - 0 / 0
+     - yes
+   * - tme_win
+     - 262,855
+     - 0
+     - 209.0 / 683.2
+     - 13.2 / 3.9
+     - 0 / 0
+     - yes
+   * - tme_mvp
+     - 243,528
+     - 0
+     - 89.7 / 731.1
+     - 9.1 / 3.1
+     - 0 / 0
+     - no answer within 7,200 s
+   * - tme_fme
+     - not extracted
+     - 126
+     - -538.9 (global route)
+     - 1.0 (global route)
+     - not extracted
+     - not run
+
+All units but tme_bi are of the small build.
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+The RAM macros have all their signal pins on one side, on M4. Where the
+flow's macro placer sets two macros side by side, the pins of one face the
+back or the pins of the other about 1 um to 5 um away, and the router cannot
+fit their wires. tme_rd, tme_win, tme_mvp and tme_fme therefore have a macro
+placement of their own (``syn/macros_UNIT.tcl``), with their settings in
+their blocks of ``syn/config.mk``. In every one the macros stand in columns
+with their pin sides facing the cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Placement
+     - Die or core
+   * - tme_rd
+     - 2 burst address RAMs
+     - One column 4 um from the left edge of the core, mirrored
+     - core at 45% utilization
+   * - tme_win
+     - 12 ring RAMs (33.25 um x 84 um) and 8 source RAMs (8.36 um x 33.6 um)
+     - Two columns on the west and east edges, the west one mirrored, with a
+       6 um channel without rows in front of the pins. Ring slots 0 and 1 and
+       the source bank stand on the west, slots 2 to 5 on the east.
+     - die 142.6 um x 684.7 um, as tall as the east column
+   * - tme_mvp
+     - 8 result RAMs and 2 line buffer RAMs (8.36 um x 33.6 um)
+     - Two columns of five on the left and right edges, each holding one half
+       of the results with a line buffer macro in its middle, the left one
+       mirrored, rows stopping 8 um short
+     - die 205.2 um square, cells filling 38% of the core
+   * - tme_fme
+     - 60 patch RAMs and 13 table and result RAMs (8.36 um x 33.6 um)
+     - Four pairs of columns spread evenly across the core, one pair for each
+       patch RAM and the fourth for the table and results. The two columns of
+       a pair stand back to back, the east one mirrored, with a channel of
+       cells at least 40 um wide in front of every pin side and rows 4 um
+       clear of the macros.
+     - core 393.6 um square at 40% utilization
+
+Where macros are stacked in a column they keep a gap, 0.48 um in tme_win and
+0.96 um in tme_fme. A macro's lowest pin is only 0.048 um above its edge, and
+its wire comes too close to the macro below when they abut. tme_win, tme_mvp
+and tme_fme put their pins on the top and bottom edges only, because the
+macros cover the sides. In tme_fme the unmirrored columns are moved by 8 nm,
+so that their pins lie between M5 tracks as the mirrored columns' pins do. A
+pin on a track gets a via whose M4 pad comes too close to the macro's own M4
+blockage 76 nm away.
+
+For tme_win a squarer die (229.0 um x 395.3 um) with the ring RAMs in four
+columns shortens the clock tree by only about 40 ps, because most of its delay
+is in its eleven levels of buffers rather than in its wire. It leaves less
+setup slack on a read request port and 150 maximum-slew violations, so the two
+columns stay.
+
+Notes by unit
+~~~~~~~~~~~~~
+
+tme_hv and tme_mvp aim their hold repair 10 ps past zero before routing
+(``HOLD_SLACK_MARGIN``), because their routed wires took a few picoseconds of
+hold slack at BC from short paths that met hold before routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold buffers after clock tree + global route
+     - Layout time
+     - Equivalence check
+   * - tme_hv
+     - 25,131 + 2,987
+     - 20 to 34 minutes at ``PNR_JOBS=2``
+     - proved in 91 s to 146 s, 1.5 GB
+   * - tme_mvp
+     - 17,369 + 1,161
+     - about 15 minutes at ``PNR_JOBS=2``
+     - no answer (see below)
+
+Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
+buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
+to spare at WC and 10 ps to 30 ps at BC. 85% sit on the loop from a register's
+output back to its own input through its enable multiplexer, nearly all in
+the trackers (``u_track``). Such a loop has no skew, but its hold check still
+adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
+all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
+on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
+The equivalence check of tme_mvp (``make equiv UNIT=tme_mvp BUILD=small``)
+found no difference but gave no answer within its budget of 3,000 s, with a
+peak of 4.7 GB. With two threads and 7,200 s (``EQUIV_BUDGET=7200
+EQUIV_THREADS=2``) it gave up after 5,939 s, having found no relation between
+the registers of the two netlists. Its report names the trackers' data
+registers, which no reset sets. The routed netlist of tme_mvp is therefore not
+proven equal to its RTL.
+
+The worst setup path of tme_win at WC is a read request address
+(``make pnr UNIT=tme_win BUILD=small``). With half the period on the window
+data ports, the refinement window data miss setup by about 440 ps, because they
+reach their ports from the ring RAMs through the select, the funnel shift and
+the edge padding with no register in between, and the clock tree of the tall
+die reaches the flops 207 ps to 566 ps after the edge. This is the reason for
+the 80/20 split of the window data. The layout takes 26 minutes at
+``PNR_JOBS=1`` on a busy machine, and ``make equiv UNIT=tme_win BUILD=small``
+proves the routed netlist equal to the RTL in under a minute.
+
+tme_fme (``make pnr UNIT=tme_fme BUILD=small``) has no clean layout. The table
+gives the layout of the current RTL (288,580 cells) with 8 nm between the
+backs of a column pair. Its global routing overflows by 14,597 tracks, all
+within the tracks the router can still use. Hold repair adds 20,811 buffers
+after the clock tree and 5,959 after global routing. The router came down to 2
+violations, but its last round for nets near their timing limits left 126, all
+of them spacing on M1 to M3 between the blockages of the two columns of a
+pair. The placement now leaves 0.2 um between the backs, but a layout
+with it has not finished, so the table gives the router count and the slacks
+after global routing.
+
+The setup miss of tme_fme is on paths from ``ref_rd_gnt_i`` and
+``src_rd_gnt_i`` to the ``ref_next_*`` and ``src_next_*`` ports, 510 ps to
+555 ps short at WC before routing. The loader presents its next reads a cycle
+ahead and picks them with this cycle's grants, so these paths run through its
+logic from an input port to an output port, and with half the period on each
+side they get none of it. In the whole block they run from the grant
+registers of tme_win through the loader into the registered lookup of
+tme_win, and meet the clock (``make synth-small``). A unit layout of tme_fme
+needs that loop split three ways in the SDC, with tme_win laid out again to
+match, or the grant taken into the next read a cycle later.
+
+Gate-level tests
+----------------
+
+``make gate`` simulates the netlists of the latest ``make synth`` of both
+builds, with every register and memory starting unknown. The reset test holds
+every input of the block asking for a transfer during reset and then checks
+the APB, AXI and record ports and the interrupt. In reset, PREADY, every VALID
+and READY and ``irq_o`` must be low. After reset, RREADY and BREADY must be
+high, nothing may be offered while no job is pushed, and the first APB reads
+(ID, and an address outside the map with PSLVERR) must be answered in the
+first cycles. WLAST, TLAST and PSLVERR must be known throughout. The large
+build runs ``top_apb_first_cycle`` rather than the basic sizes, because its
+netlist simulates far more slowly. That test resets the block three times,
+serves an APB access in the first cycle after each reset and runs a single
+picture of two CTUs.
+
+.. list-table:: Gate-level results of the current netlists (``make gate``)
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Result
+     - Run time
+   * - ``gate_reset_small``
+     - small
+     - pass
+     - 15 seconds
+   * - ``gate_basic_sizes_small`` (``top_basic_sizes`` against the model)
+     - small
+     - pass
+     - 4 minutes
+   * - ``gate_reset_large``
+     - large
+     - pass
+     - 38 seconds
+   * - ``gate_apb_first_cycle_large`` (``top_apb_first_cycle`` against the model)
+     - large
+     - pass
+     - 6 minutes
+
+Elaboration warnings
+--------------------
+
+The elaboration check (``make elab``) warns that a few array reads can pass
+the end of their array, where a group buffer index of 2 bits selects one of 3
+entries or a unit index of 3 bits one of 5. Each such index is checked by an
+assertion in the tests. The reads of tme_mvp go through copies padded to the
+index range, and the bank reads of the H and V rings through arrays padded to
+four entries, so they give no warning.
+
+.. list-table:: Elaboration warnings covered by assertions
+   :header-rows: 1
+
+   * - Read
+     - Index
+     - Assertion
+   * - ``ctx[load_buffer]``, ``ctx[final_buffer]`` in tme_fme
+     - group buffer, 2 bits over 3
+     - ``a_buffer_in_range`` of tme_fme
+   * - ``ctx_i[write_buffer]`` in tme_fme_result
+     - group buffer, 2 bits over 3
+     - ``a_buffer_in_range`` of tme_fme
+   * - ``buffer_free_q[fill_buffer]``, ``ctx_q[stage_q.buffer]`` in
+       tme_fme_issue
+     - group buffer, 2 bits over 3
+     - ``a_buffers_in_range`` of tme_fme_issue
+   * - ``mvp_i[cycle_i.unit]`` in tme_fme_track
+     - unit, 3 bits over 5
+     - ``a_unit_range`` of tme_fme_track
+   * - ``mvp_i[tap_tag_i[slot].cycle.unit]`` in tme_fme_final (large build)
+     - unit, 3 bits over 5
+     - ``a_tap_unit_range`` of tme_fme
+   * - ``visited_q``, ``pending_q``, ``start_i`` and ``prior_i`` at
+       ``pass_unit_q`` in tme_seq
+     - unit, 3 bits over 5
+     - ``a_pass_unit_range`` of tme_seq
+
+Coverage
+--------
+
+``make coverage`` runs the tests in Verilator, from the list that
+``dv/coverage.sh tests`` gives. Each model, that is each build, top and set of
+file lists, is built once beside the tests, and every test runs from it with
+its own seed, random start state and coverage file as soon as its model is
+built. Every exclusion is listed with its reason in
+``dv/coverage_exclude.txt``. The test plan's cover points are covergroups of
+the testbench (``dv/tb/tme_tb_cover.sv``), sampled at the ports, and a point
+that is not hit fails the run.
+
+.. list-table:: Coverage (``make coverage``)
+   :header-rows: 1
+
+   * - Figure
+     - Small
+     - Large
+     - Target
+   * - RTL lines
+     - 98.7%
+     - 99.3%
+     - 90%
+   * - RTL branch points
+     - 96.6% (9,332 of 9,664)
+     - 98.1%
+     - 90%
+   * - Cover points hit
+     - 24 of 24
+     - 33 of 33
+     - all
+
+The list leaves out some tests of ``dv/tests.list``, each with its reason in
+``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
+which write no coverage data, and the refinement accuracy runs would draw
+other pictures in Verilator from the same seed. The other tests left out, among them
+ten unit models and the throughput and read latency runs, hit no RTL line,
+branch point or cover point that the rest of the list misses. They still run
+in ``make test``.
+
+``dv/coverage_redundant.py`` takes a finished coverage run and lists the tests
+and whole models whose every point another test also hits. The report counts
+a branch point once per instance, so every model adds branch points of its
+own. Leaving out the window's two small unit models would take the small build
+from 9,332 of 9,664 branch points to 6,744 of 6,977, so no model can leave
+the list without changing the figures. The script therefore keeps a model whose points
+the others do not carry, and it checks its list against the merged data of
+the build, which the report uses. On the small build of the current RTL it
+found 42 tests whose points the tests' own files show elsewhere, but the
+merged data lost 13 branch points without them, so none left the list.
+
+Proofs
+------
+
+``make formal`` runs the eleven proofs below, 22 tasks in all, each with a wall
+limit of 900 s, and every task passes. The
+proofs of the job queue, the output stage, the ring slots and the sequencer
+keep their properties in checker modules. The prover reads each checker around
+a wrapper of its unit, and the tests bind the same checker into the RTL, where
+what the proof assumes of neighbouring units is also asserted.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+
+   * - Proof
+     - What is proved
+     - Engine and depth
+   * - ``tme_fifo``
+     - The token FIFO at depths 1 to 4 loses, duplicates and reorders nothing
+     - pdr, unbounded
+   * - ``tme_skid``
+     - The skid buffer of the record port keeps every beat in order and holds
+       its output while it is stalled
+     - pdr, unbounded
+   * - ``tme_top_fork``
+     - The lane fork and join modules (``tme_fork``, ``tme_join``) with the
+       token FIFO of one stage, at one and two lanes, hand every token to
+       every enabled lane once and join only when all enabled lanes are done
+     - pdr, unbounded
+   * - ``tme_queue``
+     - The job queue at depths 1 to 4 keeps push order, loses and duplicates
+       no job, and a push into a full queue changes nothing
+     - pdr, unbounded
+   * - ``tme_push``
+     - A PUSH with fewer than four jobs queued is taken and answered OKAY, and
+       with four it gets PSLVERR, takes nothing and sets the overflow bit
+     - pdr, unbounded
+   * - ``tme_field``
+     - The motion-field writer issues one burst per requested row at its
+       address and length, with WLAST on the last beat, one W burst per
+       accepted AW, and no new burst after a stop (both builds)
+     - pdr, unbounded
+   * - ``tme_rd``
+     - The read engine keeps its limit of bursts in flight and hands back
+       each stream's data in order
+     - bmc, 14 and 12 cycles
+   * - ``tme_record``
+     - The output stage sends one record of the full length per token, in
+       token order, none after an abort that was not yet offered, and
+       releases a CTU within 16 + RecordBeats + 8 ready cycles of its token
+       and mark
+     - bmc, 48 cycles
+   * - ``tme_ring``
+     - A lane's ring keeps every slot of a CTU's refinement and search window
+       valid, landed and mirrored in the H ring until the CTU is released,
+       with no row write in flight into it
+     - bmc, 12 and 11 cycles
+   * - ``tme_seq_progress`` (``first``)
+     - A search lane's sequencer offers a CTU's done within budget + 5 x 4 +
+       8 + 40 cycles (budgets up to 16, ranges up to 4, array and end request
+       always ready)
+     - bmc, 92 cycles
+   * - ``tme_seq_progress`` (``visit``)
+     - The same bound for budgets up to 128, at which a lane evaluates
+       candidates before it stops, with reset, the job start and the take in
+       fixed cycles
+     - bmc, 208 cycles
+   * - ``tme_fme_progress``
+     - The small build's refinement lane offers a copy-only CTU to the output
+       stage exactly 173 cycles after taking it, with every read granted at
+       once, tme_bi ready and the tables and RAM data left free
+     - bmc, 180 cycles
+
+The bounded proofs are bounded because pdr did not close them within about
+ten minutes. The sequencer's proof is weaker than the cycle accounting allows,
+so the top-level tests ``formal_seq_small`` and ``formal_seq_large`` check the
+accounting bound, budget + 5 x (32 + P) + 64 + 16 cycles, in simulation. A
+refining CTU is offered 9,414 cycles after its take in the small build, far
+beyond the 150 cycles that bmc reached, so ``formal_fme_small``,
+``formal_fme_large`` and ``formal_fme_two_refs_large`` bind the same check
+into every lane in simulation, where every CTU was offered exactly at its
+bound.
+
+Mutants
+-------
+
+``make mutants`` applies the 38 rows of ``dv/mutants/table.rst``, drawn with
+``shuf`` across every unit and half of them in control logic, each to a copy
+of the RTL. 35 are killed by their test, one is proved equivalent and two are
+waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
+every unit, so ``make mutants MUTANTS=ci`` in CI runs every row.
+
+CI run time
+-----------
+
+``.ci/run`` runs its targets in three lanes side by side, so that the cores
+one target leaves idle in its tail serve the others. Coverage, whose model
+builds take longest, has a lane of its own. Lint, elaboration and the tests
+share the second, and the proofs and the mutants the third. Coverage runs at a
+lower priority, because its tests have two hours each, while a test of ``make
+test`` fails after 1,800 s and a proof after 900 s of wall time. It therefore
+gets the cores mostly after the tests have ended and is the last lane to
+finish.
+
+On a clean clone with an empty HOME, on an idle machine of eight cores, the
+run took 1,643 s (27 minutes) of wall time and 12,804 s of CPU time, with
+every target passing. The requirements aim at half an hour for CI. We aim at
+about 20 minutes to leave margin for a slower machine, which this run misses.
+
+.. list-table:: Targets of ``.ci/run``
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+   * - ``make lint``
+     - 80 s
+     - 66 s
+   * - ``make elab``
+     - 5 s
+     - 4 s
+   * - ``make test``
+     - 833 s
+     - 5,427 s
+   * - ``make coverage``
+     - 1,638 s
+     - 5,778 s
+   * - ``make formal``
+     - 405 s
+     - 1,109 s
+   * - ``make mutants MUTANTS=ci``
+     - 264 s
+     - 413 s
+
+The simulator runs each test on one thread, and the long runs marked
+``+long``, which start first, on two. Its default thread counts spent up to
+twice the CPU time on the same run with no gain in wall time once eight tests
+shared the cores. The reference model's C sources are built once per run
+rather than once per test.
+
+A coverage build spends most of its time in the C++ compiler, on a few
+functions of 50,000 to 61,000 lines. We split them at 2,000 statements and
+compile the hot code at -O1, which builds the refinement unit's model in 126 s
+instead of 198 s at Verilator's default, with a test as fast and the same
+coverage file. Every C++ file of a model loads its precompiled header, which
+is 130 MB in the large build and takes about a second to load, so the models
+are written in files of 60,000 statements. Verilator's run-time library is
+the same for every model, so the first model that needs an object of it
+compiles it and the others copy it, which saves about 30 s of CPU time per
+model. The coverage models still take about 2,800 s of CPU time to build. The
+tme_bi testbench is the slowest, because Verilator inlines the testbench's
+functions into its one timed process, which becomes 144,000 lines long.
+
+A busy test runs about as fast in Verilator as in the simulator, but an idle
+cycle costs far more, because Verilator evaluates the whole model on every
+cycle. The record sink of the testbench therefore starts a stall only after an
+accepted beat, so that a sink ready one cycle in ten does not hold the block
+idle for most of the run. ``top_stream_backpressure`` takes 44,767 cycles and
+3 s of CPU time in Verilator in the small build, and 177,732 cycles and 44 s
+of CPU time in ``make test`` in the large build.
