@@ -21,12 +21,18 @@ module tme_fme_satd
     output logic [         17:0]                          sad_o
 );
 
+  localparam int unsigned Stages = 4;
+
   typedef logic signed [19:0] coef_t;
   typedef coef_t [BlockSide-1:0][BlockSide-1:0] block_t;
 
-  // A 4x4 transform coefficient sums 16 residuals of Bits + 1 bits, so it is registered at
-  // Bits + 5 bits. Synthesis then drops the upper bits of the adder chains in front of it.
+  // A coefficient of a 4-point row transform sums 4 residuals of Bits + 1 bits, and one of a 4x4
+  // transform sums 16, so they are registered at Bits + 3 and Bits + 5 bits. Synthesis then drops
+  // the upper bits of the adder chains in front of them.
+  localparam int unsigned RowBits = Bits + 3;
   localparam int unsigned FourBits = Bits + 5;
+  typedef logic signed [RowBits-1:0] row_coef_t;
+  typedef row_coef_t [BlockSide-1:0][BlockSide-1:0] row_block_t;
   typedef logic signed [FourBits-1:0] four_coef_t;
   typedef four_coef_t [BlockSide-1:0][BlockSide-1:0] four_block_t;
 
@@ -52,14 +58,15 @@ module tme_fme_satd
     end
   end
 
-  // Differences, masked, and the 4x4 transform of every quarter. The first two
-  // butterfly stages of the 8x8 transform are exactly these 4x4 transforms. The
-  // SAD takes the residual before its clip, and its rows are added up here and summed in the
-  // next stage.
-  logic                              valid_1_q;
-  logic                              quad_1_q;
-  four_block_t                       four_q;
-  logic        [BlockSide-1:0][12:0] sad_row_1_q;
+  // Differences, masked and clipped, and the 4-point transform of every row of each quarter.
+  // The SAD takes the residual before its clip and adds up each row here.
+  //
+  // The row and column halves of the 4x4 transforms are registered apart, because the whole
+  // transform behind the interpolator's output missed the clock in the large build.
+  logic                             valid_1_q;
+  logic                             quad_1_q;
+  row_block_t                       row_q;
+  logic       [BlockSide-1:0][12:0] sad_row_1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,6 +109,36 @@ module tme_fme_satd
           end
         end
       end
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) row_q[row][col] <= row_coef_t'(m[row][col]);
+      end
+      quad_1_q <= quad_i;
+      sad_row_1_q <= sad;
+    end
+  end
+
+  // Column transforms. The first two butterfly stages of the 8x8 transform are exactly these
+  // 4x4 transforms.
+  logic               valid_2_q;
+  logic               quad_2_q;
+  logic        [15:0] sad_2_q;
+  four_block_t        four_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_2_q <= 1'b0;
+    end else begin
+      valid_2_q <= valid_1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_1_q) begin
+      block_t m;
+      logic [15:0] sad_total;
+      for (int row = 0; row < BlockSide; row++) begin
+        for (int col = 0; col < BlockSide; col++) m[row][col] = coef_t'(row_q[row][col]);
+      end
       for (int span = 1; span < 4; span *= 2) begin
         for (int row = 0; row < BlockSide; row++) begin
           if ((row & span) == 0) begin
@@ -119,37 +156,36 @@ module tme_fme_satd
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) four_q[row][col] <= four_coef_t'(m[row][col]);
       end
-      quad_1_q <= quad_i;
-      sad_row_1_q <= sad;
+      sad_total = '0;
+      for (int row = 0; row < BlockSide; row++) sad_total += 16'(sad_row_1_q[row]);
+      quad_2_q <= quad_1_q;
+      sad_2_q  <= sad_total;
     end
   end
 
   // Last 8x8 stage and magnitudes
-  logic          valid_2_q;
-  logic          quad_2_q;
-  logic   [15:0] sad_2_q;
+  logic          valid_3_q;
+  logic          quad_3_q;
+  logic   [15:0] sad_3_q;
   block_t        four_abs_q;
   block_t        eight_abs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_2_q <= 1'b0;
+      valid_3_q <= 1'b0;
     end else begin
-      valid_2_q <= valid_1_q;
+      valid_3_q <= valid_2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_1_q) begin
+    if (valid_2_q) begin
       block_t four;
       block_t m;
-      logic [15:0] sad_total;
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) four[row][col] = coef_t'(four_q[row][col]);
       end
       m = four;
-      sad_total = '0;
-      for (int row = 0; row < BlockSide; row++) sad_total += 16'(sad_row_1_q[row]);
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < 4; col++) begin
           coef_t a;
@@ -176,24 +212,24 @@ module tme_fme_satd
           eight_abs_q[row][col] <= m[row][col] < 0 ? -m[row][col] : m[row][col];
         end
       end
-      quad_2_q <= quad_1_q;
-      sad_2_q  <= sad_total;
+      quad_3_q <= quad_2_q;
+      sad_3_q  <= sad_2_q;
     end
   end
 
-  assign next_valid_o = valid_2_q;
+  assign next_valid_o = valid_3_q;
 
   // Sums, normalized as in HM
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
     end else begin
-      valid_o <= valid_2_q;
+      valid_o <= valid_3_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_2_q) begin
+    if (valid_3_q) begin
       logic [23:0] eight;
       logic [23:0] four;
       eight = '0;
@@ -211,9 +247,14 @@ module tme_fme_satd
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) eight += 24'(eight_abs_q[row][col]);
       end
-      satd_o <= 20'(quad_2_q ? four : (eight + 24'd2) >> 2);
-      sad_o  <= 18'(sad_2_q);
+      satd_o <= 20'(quad_3_q ? four : (eight + 24'd2) >> 2);
+      sad_o  <= 18'(sad_3_q);
     end
   end
+
+  // Checks
+  a_stages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Stages valid_o)
+  else $error("tme_fme_satd: result missing %0d cycles after its region", Stages);
 
 endmodule

@@ -43,7 +43,7 @@ module tme_fme_slot
     output tag_t                                         inter_tag_o
 );
 
-  localparam int unsigned Latency = 9;
+  localparam int unsigned Latency = 10;
   localparam int unsigned FilterLatency = 5;
   localparam int unsigned InterLatency = 5;
 
