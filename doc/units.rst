@@ -491,8 +491,15 @@ all 16 rows of the patch at the nine positions where a window row can start,
 and the window is picked from these half sums in the next stage, where the
 halves are added. The pick depends on the sign of the region's offset, and its
 select reaches every sample, which left too little of the cycle for the filter
-taps behind it. The pipeline keeps its depth, so a region's result still
-leaves the slot nine cycles after its issue.
+taps behind it.
+
+The SATD block registers the 4-point transforms of the rows apart from those
+of the columns, because the residual, its clip and all four butterfly levels
+of the 4x4 transforms did not fit in one cycle behind the interpolator's
+output in the large build. A region's result leaves the slot ten cycles after
+its issue: one cycle for the patch read, five in the interpolator and four in
+the SATD block (row transforms, column transforms, the last 8x8 stage with the
+magnitudes, and the sums).
 
 The loaders of a lane share the ring banks of tme_win, and the loaders of both
 lanes share the source banks. We keep them apart with a bank phase, a 3-bit
@@ -569,7 +576,7 @@ takes T = ceil(R / S) cycles per position, 9T for the half step and 8T for the
 quarter step.
 
 The winner of a half step is known only after the filter, transform, sum and
-compare pipeline, which is 16 cycles deep. We therefore interleave the groups
+compare pipeline, which is 17 cycles deep. We therefore interleave the groups
 so that each group's quarter step follows the half step of the next group:
 
 ``H(0) H(1) Q(0) H(2) Q(1) H(3) Q(2) ... H(21) Q(20) Q(21)``
@@ -597,8 +604,8 @@ pass cycle is issued only against a free place in the buffer, and it takes the
 slots for that cycle ahead of the running step, which simply resumes in the
 next cycle. A quarter step does not start while a pass is still waiting to be
 issued, and a group's patch buffer is freed only after its pass. With an
-always-ready tme_bi the pass adds 94 cycles to a CTU (2,958 instead of
-2,864). A buffer of four beats would save about 50 of them, at twice the
+always-ready tme_bi the pass adds 95 cycles to a CTU (2,967 instead of
+2,872). A buffer of four beats would save about 50 of them, at twice the
 13,700 flops of the two-beat buffer.
 
 .. list-table:: Final-prediction stream, one per lane
@@ -639,7 +646,10 @@ half-sample winners before it starts. One loader per slot needs 16 cycles per
 region, which is as much as the slots need for the region's 17 positions, so
 refinement is bound by the loader and not by the datapath. A loader also
 spends three cycles on describing the first region of each group before its
-reads start. The unit testbench
+reads start. A loader that has finished its group can wait for a buffer, and a
+buffer is freed only when the winners of its group are written, so the depth
+of the slot and tracker pipeline counts as well. The tenth slot stage costs 8
+cycles per CTU in the large build and 9 in the small one. The unit testbench
 grants every read at once and measures the cycles from the token's acceptance
 to the offer to tme_out:
 
@@ -650,10 +660,10 @@ to the offer to tme_out:
      - Large
      - Small
    * - Refinement on
-     - 2,864
-     - 9,414
+     - 2,872
+     - 9,423
    * - Refinement and bi-prediction on
-     - 2,958
+     - 2,967
      - none
    * - Refinement off, bi-prediction on
      - 1,272
@@ -686,10 +696,10 @@ latency) measures the whole pipeline:
      - Cycles per CTU
      - Target
    * - Large, 10 bits
-     - 2,916
+     - 2,924
      - 3,100
    * - Small, 8 bits
-     - 9,472
+     - 9,481
      - 12,500
 
 In the large build the period is longer than refinement alone, because the
