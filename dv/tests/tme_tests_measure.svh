@@ -95,37 +95,27 @@ task test_measure_reference_reads();
   end
 endtask
 
-// NumPy content with known quarter-sample motion per 16x16 block
+// NumPy content with known quarter-sample motion per 16x16 block. The content seed is the
+// simulator seed modulo 1000 unless +content_seed lists the seeds, and with several pictures the
+// target applies to their pooled 16x16 PUs rather than to each picture.
 task test_measure_accuracy();
-  string dir;
-  string prefix;
+  int unsigned seeds[$];
   tme_program steps;
-  tme_job job;
-  int fd;
-  int true_x[int];
-  int true_y[int];
-  int unsigned width = 256;
-  int unsigned height = 128;
   int unsigned hits = 0;
   int unsigned blocks = 0;
-  real share;
   int metric = 0;
   int clip = 0;
-  if (!$value$plusargs("content_dir=%s", dir)) dir = "build/content";
+  string list;
+  string names;
   void'($value$plusargs("metric=%d", metric));
   void'($value$plusargs("clip=%d", clip));
-  prefix = $sformatf("%s/accuracy_%0dx%0d_s%0d", dir, width, height, seed % 1000);
-  if ($system(
-          $sformatf(
-              "python3 dv/content/accuracy.py --width %0d --height %0d --seed %0d --out %s",
-              width,
-              height,
-              seed % 1000,
-              prefix
-          )
-      ) != 0) begin
-    tb_fail("making the accuracy content failed");
-    return;
+  if ($value$plusargs("content_seed=%s", list)) begin
+    if (!parse_seeds(list, seeds)) begin
+      tb_fail($sformatf("+content_seed=%s is not a comma-separated list of seeds", list));
+      return;
+    end
+  end else begin
+    seeds.push_back(seed % 1000);
   end
 
   write_lambda_table();
@@ -133,27 +123,92 @@ task test_measure_accuracy();
   steps.push_back(step(SrcPrior, 1, 2, 2, 0));
   steps.push_back(step(SrcMvp, 2, 4, 4, 2, 0, 0, 1));
   write_program(0, steps);
+  watchdog_limit = 60_000_000 * longint'(seeds.size());
+
+  foreach (seeds[i]) begin
+    int unsigned picture_hits;
+    int unsigned picture_blocks;
+    bit measured;
+    if (seeds.size() > 1) $display("accuracy: picture %0d, content seed %0d", i + 1, seeds[i]);
+    measure_picture(seeds[i], metric, clip, measured, picture_hits, picture_blocks);
+    if (!measured) return;
+    if (seeds.size() > 1) begin
+      $display("accuracy: picture %0d: %0d of %0d 16x16 PUs with the true MV, %0.1f%%", i + 1,
+               picture_hits, picture_blocks,
+               picture_blocks ? 100.0 * picture_hits / picture_blocks : 0.0);
+    end
+    hits += picture_hits;
+    blocks += picture_blocks;
+    names = {names, i ? ", " : "", $sformatf("%0d", seeds[i])};
+  end
+
+  $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%% (%s, clip %0d)",
+           hits, blocks, blocks ? 100.0 * hits / blocks : 0.0,
+           refine_jobs ? (metric ? "SAD decides" : "SATD decides") : "integer search only", clip);
+  if (seeds.size() == 1) $display("accuracy: content seed %0d", seeds[0]);
+  else $display("accuracy: pooled over %0d pictures, content seeds %s", seeds.size(), names);
+  if (blocks == 0 || 100 * hits < 95 * blocks) begin
+    tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%",
+                      blocks ? 100.0 * hits / blocks : 0.0));
+  end
+endtask
+
+// Seeds of +content_seed, such as 101,102,103,104
+function bit parse_seeds(string list, ref int unsigned seeds[$]);
+  string digits;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i < list.len() && list[i] >= "0" && list[i] <= "9") begin
+      digits = {digits, list.substr(i, i)};
+    end else if ((i == list.len() || list[i] == ",") && digits.len() > 0 && digits.len() < 10) begin
+      seeds.push_back(digits.atoi());
+      digits = "";
+    end else begin
+      return 0;
+    end
+  end
+  return 1;
+endfunction
+
+// One picture of the accuracy content as one job, with its hits and 16x16 PUs
+task measure_picture(int unsigned content_seed, int metric, int clip, output bit measured,
+                     output int unsigned hits, output int unsigned blocks);
+  string dir;
+  string prefix;
+  tme_job job;
+  int fd;
+  int true_x[int];
+  int true_y[int];
+  int unsigned width = 256;
+  int unsigned height = 128;
+  measured = 0;
+  hits = 0;
+  blocks = 0;
+  if (!$value$plusargs("content_dir=%s", dir)) dir = "build/content";
+  prefix = $sformatf("%s/accuracy_%0dx%0d_s%0d", dir, width, height, content_seed);
+  if ($system(
+          $sformatf(
+              "python3 dv/content/accuracy.py --width %0d --height %0d --seed %0d --out %s",
+              width,
+              height,
+              content_seed,
+              prefix
+          )
+      ) != 0) begin
+    tb_fail("making the accuracy content failed");
+    return;
+  end
+
   job = new_job(width, height);
   job.budget = (1 << BudgetBits) - 1;
   job.metric = metric;
   job.clip = clip;
-  if (!content.load_raw(
-          {
-            prefix, "_ref.y"
-          },
-          0,
-          width * height,
-          job.ref_base[0],
-          job.ref_stride[0],
-          1,
-          width,
-          height
-      ))
+  if (!content.load_raw({prefix, "_ref.y"}, 0, width * height, job.ref_base[0], job.ref_stride[0],
+                        1, width, height) ||
+      !content.load_raw({prefix, "_src.y"}, 0, width * height, job.src_base, job.src_stride, 1,
+                        width, height)) begin
+    tb_fail({"cannot load the pictures of ", prefix});
     return;
-  if (!content.load_raw(
-          {prefix, "_src.y"}, 0, width * height, job.src_base, job.src_stride, 1, width, height
-      ))
-    return;
+  end
   content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 30, 30);
 
   // True motion, one line per block: bx by mv_x mv_y in quarter samples
@@ -176,7 +231,6 @@ task test_measure_accuracy();
   end
   $fclose(fd);
 
-  watchdog_limit = 60_000_000;
   run_job(job);
   foreach (job.records[r]) begin
     header_t h = job.records[r].header;
@@ -205,12 +259,7 @@ task test_measure_accuracy();
       end
     end
   end
-  share = blocks ? 100.0 * hits / blocks : 0.0;
-  $display("accuracy: %0d of %0d 16x16 PUs with the true MV, %0.1f%%, target 95%% (%s, clip %0d)",
-           hits, blocks, share,
-           job.refine ? (metric ? "SAD decides" : "SATD decides") : "integer search only", clip);
-  $display("accuracy: content seed %0d", seed % 1000);
-  if (share < 95.0) tb_fail($sformatf("accuracy %0.1f%% misses the target of 95%%", share));
+  measured = 1;
 endtask
 
 // Refinement miss with the MV after each step and the deciding metric and cost at the true MV
