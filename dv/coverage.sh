@@ -21,6 +21,10 @@ dropped=(
   top_refine_accuracy_large_2
   top_refine_accuracy_sad_2
   top_refine_accuracy_sad_large_2
+  top_refine_accuracy_pooled
+  top_refine_accuracy_pooled_large
+  top_refine_accuracy_sad_pooled
+  top_refine_accuracy_sad_pooled_large
   formal_regs_small
   top_refine_throughput
   winhv_small_state
@@ -57,7 +61,8 @@ dropped=(
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
 # numbers, and Verilator draws other pictures from the same seed, on which the SATD line of the
 # small build found 94.5% instead of 98.4%. They are the longest runs of the list, and the other
-# refinement tests reach the same RTL.
+# refinement tests reach the same RTL. The pooled runs name their content seeds, so Verilator
+# would see the same four pictures, but each runs the job of the others four times over.
 
 # The top-level runs of the formal checkers are left out as well. Each binds its checker into the
 # top level, which makes a model of its own to build, and the checkers hold no RTL lines.
