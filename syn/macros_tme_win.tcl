@@ -1,13 +1,6 @@
 # Macro placement of tme_win: two columns on the west and east edges of the core, every macro
-# facing the core. The west column is mirrored, since the macros have all their pins on the
-# west side, and the rows stop MACRO_ROWS_HALO_X short of the pins to leave them a channel.
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_left [expr {[$core xMin] / double($dbu)}]
-set core_right [expr {[$core xMax] / double($dbu)}]
-set core_bottom [expr {[$core yMin] / double($dbu)}]
-set core_top [expr {[$core yMax] / double($dbu)}]
+# facing the core. The rows stop MACRO_ROWS_HALO_X short of the pins to leave them a channel.
+source [file join [file dirname [info script]] macros.tcl]
 
 # Pins sit 0.144 um apart from 0.06 um above the macro's edge, so a macro whose edge is on the
 # 0.048 um grid of M4 has every pin on a track. Every macro height is a multiple of that grid.
@@ -16,16 +9,6 @@ set track 0.048
 # Stacked macros stand 0.48 um apart. The lowest pin of a macro is 0.048 um above its edge, and
 # the router could not keep its wire far enough from the obstruction of an abutting macro below.
 set gap 0.48
-
-proc snap {value step} {
-  return [expr {round($value / $step) * $step}]
-}
-
-proc size_of {inst dbu} {
-  set master [$inst getMaster]
-  return [list [expr {[$master getWidth] / double($dbu)}] \
-    [expr {[$master getHeight] / double($dbu)}]]
-}
 
 # Ring slots by slot and column, source bank by column
 set ring [dict create]
@@ -62,35 +45,19 @@ foreach slot {2 3 4 5} {
   }
 }
 
-# Both columns start at the same height, centred on the taller east one
+# Both columns start at the same height, centred on the macros of the taller east one without
+# their gaps
 set span 0.0
 foreach inst $east {
-  set span [expr {$span + [lindex [size_of $inst $dbu] 1]}]
+  set span [expr {$span + [lindex [macro_size $inst] 1]}]
 }
-if {$span > $core_top - $core_bottom} {
+if {$span > $core_uy - $core_ly} {
   error "east column of $span um does not fit the core"
 }
-set bottom [snap [expr {($core_bottom + $core_top - $span) / 2}] $track]
+set y [column_bottom $span $track]
 
-foreach column [list $west $east] orientation {MY R0} {
-  set y $bottom
-  foreach inst $column {
-    lassign [size_of $inst $dbu] width height
-    if {$orientation eq "MY"} {
-      set x $core_left
-    } else {
-      set x [expr {$core_right - $width}]
-    }
-    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation \
-      -exact
-    $inst setPlacementStatus LOCKED
-    set y [snap [expr {$y + $height + $gap}] $track]
-  }
-}
+place_column $west $core_lx $y east $gap $track
+set width [lindex [macro_size [lindex $east 0]] 0]
+place_column $east [expr {$core_ux - $width}] $y west $gap $track
 
-foreach inst [find_macros] {
-  set box [$inst getBBox]
-  puts [format "macro %s %s at %.3f %.3f to %.3f %.3f" [$inst getName] [$inst getOrient] \
-    [expr {[$box xMin] / double($dbu)}] [expr {[$box yMin] / double($dbu)}] \
-    [expr {[$box xMax] / double($dbu)}] [expr {[$box yMax] / double($dbu)}]]
-}
+report_macros
