@@ -1,12 +1,5 @@
 # Macro placement of tme_fme in back-to-back column pairs
-
-set block [ord::get_db_block]
-set core [$block getCoreArea]
-set dbu [$block getDbUnitsPerMicron]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
+source [file join [file dirname [info script]] macros.tcl]
 
 # Grids of the placement
 # The center of a pair is on the sites. A y on 2.16 um is on the rows and puts every pin on an M4
@@ -24,10 +17,6 @@ set pin_half_width 0.012
 # Backs of a pair at least 0.2 um apart, because the router counts the spacing between the two
 # macros' blockages on M1 to M3, and 8 nm broke it at every macro
 set back_gap 0.2
-
-proc snap {value grid} {
-  return [expr {round($value / $grid) * $grid}]
-}
 
 # Macros by group, in the order of the pairs
 set groups {}
@@ -72,10 +61,10 @@ proc by_column {a b} {
 }
 
 # Column pairs across the core
-# The macros have all their signal pins on one long side, on M4, and the router cannot reach
-# pins that face another macro's back. So we join two columns back to back and turn each
-# column's pins away from its partner into a wide channel of cells. Each patch RAM fills one
-# pair, and the result and table RAMs share the last.
+# The router cannot reach pins that face another macro's back. So we join two columns back to
+# back and turn each column's pins away from its partner into a wide channel of cells. Each
+# patch RAM fills one pair, and the result and table RAMs share the last. Each macro starts on
+# the first row boundary at or above the top of the one below it.
 set pairs [llength $groups]
 set pair_pitch [expr {($core_ux - $core_lx) / $pairs}]
 
@@ -86,30 +75,21 @@ foreach names $groups {
   set columns [list [lrange $names 0 [expr {$half - 1}]] [lrange $names $half end]]
   set center [snap [expr {$core_lx + ($pair_index + 0.5) * $pair_pitch}] $x_grid]
 
-  foreach column $columns side {west east} {
-    set width [expr {double([[[$block findInst [lindex $column 0]] getMaster] getWidth]) / $dbu}]
-    set height [expr {double([[[$block findInst [lindex $column 0]] getMaster] getHeight]) / $dbu}]
-
-    # Pins face west in R0, east in MY
-    if {$side eq "west"} {
+  foreach column $columns facing {west east} {
+    set insts [lmap name $column {$block findInst $name}]
+    lassign [macro_size [lindex $insts 0]] width height
+    if {$facing eq "west"} {
       set offset [expr {fmod($center + $width - 2 * $pin_half_width, $m5_pitch)}]
       set x [expr {floor(($center - $width - $back_gap - $offset) / $m5_pitch) * $m5_pitch + $offset}]
-      set orientation R0
     } else {
       set x $center
-      set orientation MY
     }
 
     set pitch [expr {ceil($height / $y_grid) * $y_grid}]
-    set y [snap [expr {($core_ly + $core_uy - [llength $column] * $pitch) / 2}] $y_grid]
-    foreach name $column {
-      place_macro -macro_name $name -location [list $x $y] -orientation $orientation -exact
-      [$block findInst $name] setPlacementStatus FIRM
-      set y [expr {$y + $pitch}]
-    }
+    set y [column_bottom [expr {[llength $insts] * $pitch}] $y_grid]
+    place_column $insts $x $y $facing [expr {$pitch - $height}] $y_grid FIRM
   }
   incr pair_index
 }
 
-puts "macros_tme_fme: [llength [find_macros]] macros in $pairs column pairs, core\
-  [format %.1f [expr {$core_ux - $core_lx}]] um by [format %.1f [expr {$core_uy - $core_ly}]] um"
+report_macros
