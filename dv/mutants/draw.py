@@ -2,6 +2,7 @@
 # Draws mutant lines across the RTL units and prints them as rows of table.rst
 import argparse
 import hashlib
+import itertools
 import pathlib
 import re
 import subprocess
@@ -11,28 +12,23 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.rst"
 TESTS = ROOT / "dv/tests.list"
 
-CONTROL_WORDS = {
-    "abort", "aborted", "accept", "ack", "active", "alloc", "budget", "busy", "clear", "cnt",
-    "complete", "copying", "count", "covered", "credit", "credits", "cycle", "discard", "done",
-    "drain", "drop", "dropping", "empty", "en", "enable", "end", "final", "fire", "first", "flush",
-    "found", "free", "full", "go", "grant", "handshake", "have", "hold", "idle", "issue", "last",
-    "level", "live", "load", "loaded", "mark", "mode", "need", "offered", "ok", "pending", "phase",
-    "pick", "pop", "ptr", "push", "read", "ready", "release", "remaining", "req", "reserved",
-    "room", "rr", "run", "running", "sel", "settle", "skip", "stage", "stall", "start", "started",
-    "state", "step", "stop", "take", "taken", "valid", "visited", "wait", "want", "we", "write",
-}
-DATA_WORDS = {"addr", "cost", "data", "mv", "rdata", "sad", "sum", "tag", "wdata"}
-SKIP_WORDS = {
-    "assert", "assume", "cover", "property", "sequence", "initial", "final", "for", "case",
-    "unique", "priority", "$error", "$fatal", "$warning", "$display", "$stable", "$past",
-    "$isunknown", "$onehot", "$onehot0", "disable", "inside",
-}
-DECLARATIONS = {
-    "logic", "wire", "reg", "bit", "byte", "int", "integer", "genvar", "localparam", "parameter",
-    "typedef", "input", "output", "inout", "import", "module", "endmodule", "function", "task",
-    "automatic", "struct", "enum", "always_ff", "always_comb", "always_latch", "always",
-}
+CONTROL_WORDS = set("""
+    abort aborted accept ack active alloc budget busy clear cnt complete copying count covered
+    credit credits cycle discard done drain drop dropping empty en enable end final fire first
+    flush found free full go grant handshake have hold idle issue last level live load loaded mark
+    mode need offered ok pending phase pick pop ptr push read ready release remaining req reserved
+    room rr run running sel settle skip stage stall start started state step stop take taken valid
+    visited wait want we write""".split())
+DATA_WORDS = set("addr cost data mv rdata sad sum tag wdata".split())
+SKIP_WORDS = set("""
+    assert assume cover property sequence initial final for case unique priority $error $fatal
+    $warning $display $stable $past $isunknown $onehot $onehot0 disable inside""".split())
+DECLARATIONS = set("""
+    logic wire reg bit byte int integer genvar localparam parameter typedef input output inout
+    import module endmodule function task automatic struct enum always_ff always_comb always_latch
+    always""".split())
 STATEMENT_STARTS = {"assign", "if", "else", "end", "begin", "return", "default"}
+SWAPS = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
 
 # Binding strength of binary operators, loosest first
 PRECEDENCE = {
@@ -50,11 +46,12 @@ TOKEN = re.compile(r"""
 
 
 def tokenize(code):
-    tokens = []
-    for match in TOKEN.finditer(code):
-        if match.lastgroup != "space":
-            tokens.append((match.lastgroup, match.group(), match.start(), match.end()))
-    return tokens
+    return [(match.lastgroup, match.group(), match.start(), match.end())
+            for match in TOKEN.finditer(code) if match.lastgroup != "space"]
+
+
+def depth_step(text):
+    return (text in ("(", "[", "{")) - (text in (")", "]", "}"))
 
 
 def random_order(items, seed):
@@ -70,11 +67,6 @@ def random_order(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
-def strip_comment(text):
-    position = text.find("//")
-    return text if position < 0 else text[:position]
-
-
 def logic_lines(lines):
     """Yields (number, code) for lines outside reset branches and assertion blocks"""
     skip_depth = 0
@@ -82,7 +74,7 @@ def logic_lines(lines):
     reset_next = False
     elaboration = False
     for number, text in enumerate(lines, 1):
-        code = strip_comment(text).strip()
+        code = text.split("//", 1)[0].strip()
         words = re.findall(r"[\w$`]+", code)
         if re.search(r"//\s*verilator coverage_(off|on)", text):
             elaboration = "coverage_off" in text
@@ -125,13 +117,8 @@ def parse_line(code):
     texts = [token[1] for token in tokens]
     if any(op in texts for op in ("|->", "|=>", "#")):
         return None
-    depth = 0
-    for text in texts:
-        depth += text in ("(", "[", "{")
-        depth -= text in (")", "]", "}")
-        if depth < 0:
-            return None
-    if depth:
+    depths = list(itertools.accumulate(map(depth_step, texts)))
+    if min(depths) < 0 or depths[-1]:
         return None
 
     # Port connection of an input
@@ -177,15 +164,9 @@ def parse_line(code):
         rhs = (index + 1, len(texts) - 1)
         target = ""
     else:
-        nesting = 0
-        split = None
-        for position in range(index, len(texts) - 1):
-            text = texts[position]
-            nesting += text in ("(", "[", "{")
-            nesting -= text in (")", "]", "}")
-            if nesting == 0 and text in ("<=", "="):
-                split = position
-                break
+        # Everything ahead of index is balanced, so the depth counts from the line's start
+        split = next((position for position in range(index, len(texts) - 1)
+                      if depths[position] == 0 and texts[position] in ("<=", "=")), None)
         if split is None or split == index:
             return None
         if any(text in (";", "if", "else", "begin") for text in texts[split + 1:-1]):
@@ -199,31 +180,19 @@ def parse_line(code):
             "rhs": rhs}
 
 
-def matching(texts, open_index):
+def matching(texts, index, step=1):
+    """Position of the bracket that closes the one at index, or with step -1 opens it"""
     depth = 0
-    for position in range(open_index, len(texts)):
-        depth += texts[position] in ("(", "[", "{")
-        depth -= texts[position] in (")", "]", "}")
+    for position in range(index, len(texts) if step > 0 else -1, step):
+        depth += step * depth_step(texts[position])
         if depth == 0:
             return position
     return None
 
 
-def opening(texts, close_index):
-    depth = 0
-    for position in range(close_index, -1, -1):
-        depth += texts[position] in (")", "]", "}")
-        depth -= texts[position] in ("(", "[", "{")
-        if depth == 0:
-            return position
-    return 0
-
-
 def is_binary(tokens, index):
-    if index == 0:
-        return False
-    kind, text = tokens[index - 1][0], tokens[index - 1][1]
-    return kind in ("name", "number") or text in (")", "]", "}")
+    return index > 0 and (tokens[index - 1][0] in ("name", "number")
+                          or tokens[index - 1][1] in (")", "]", "}"))
 
 
 def replace(code, tokens, first, last, text):
@@ -246,13 +215,11 @@ def faults(code, parsed):
         bracket -= text == "]"
     for index, text in enumerate(texts):
         if text == ")" and texts[index + 1:index + 2] in (["'"], ["{"]):
-            for position in range(opening(texts, index), index + 1):
+            for position in range(matching(texts, index, -1), index + 1):
                 protected[position] = True
 
-    in_zone = [False] * len(tokens)
-    for first, last in parsed["zones"]:
-        for position in range(first, last):
-            in_zone[position] = True
+    in_zone = [any(first <= position < last for first, last in parsed["zones"])
+               for position in range(len(tokens))]
 
     # Invert a condition
     if parsed["condition"]:
@@ -268,7 +235,7 @@ def faults(code, parsed):
     if parsed["rhs"]:
         first, last = parsed["rhs"]
         questions = [p for p in range(first, last)
-                     if texts[p] == "?" and level(texts, first, p) == 0]
+                     if texts[p] == "?" and sum(map(depth_step, texts[first:p])) == 0]
         if len(questions) == 1:
             inner = code[tokens[first][2]:tokens[questions[0] - 1][3]].strip()
             if texts[first] != "(" or matching(texts, first) != questions[0] - 1:
@@ -280,26 +247,22 @@ def faults(code, parsed):
             continue
 
         # Swap == and !=, < and <=, > and >=
-        swaps = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-        if text in swaps and not (text in ("<", ">") and not is_binary(tokens, index)):
-            result.append(("compare", replace(code, tokens, index, index, swaps[text])))
+        if text in SWAPS and not (text in ("<", ">") and not is_binary(tokens, index)):
+            result.append(("compare", replace(code, tokens, index, index, SWAPS[text])))
 
         # Swap + and -
         if text in ("+", "-") and not protected[index] and is_binary(tokens, index):
             result.append(("arith", replace(code, tokens, index, index, "-+"[text == "-"])))
 
-        # Off by one on a constant
-        if tokens[index][0] == "number" and not protected[index]:
-            if index + 1 < len(texts) and texts[index + 1] == "'":
-                continue
+        # Off by one on a constant, other than a cast width
+        if tokens[index][0] == "number" and not protected[index] \
+                and texts[index + 1:index + 2] != ["'"]:
             changed = off_by_one(text)
             if changed:
                 result.append(("constant", replace(code, tokens, index, index, changed)))
 
         # Swap the two low bits of a constant slice
-        if text == "[" and index + 4 < len(texts) and texts[index + 2] == ":" \
-                and texts[index + 4] == "]" and tokens[index + 1][0] == "number" \
-                and tokens[index + 3][0] == "number" and texts[index + 1].isdigit() \
+        if texts[index:index + 5:2] == ["[", ":", "]"] and texts[index + 1].isdigit() \
                 and texts[index + 3].isdigit():
             high, low = int(texts[index + 1]), int(texts[index + 3])
             start = primary_start(texts, index)
@@ -328,27 +291,12 @@ def faults(code, parsed):
     return result
 
 
-def level(texts, first, position):
-    depth = 0
-    for text in texts[first:position]:
-        depth += text in ("(", "[", "{")
-        depth -= text in (")", "]", "}")
-    return depth
-
-
 def primary_start(texts, index):
     """Start of the name, member and index chain in front of a slice"""
     position = index - 1
     while position >= 0:
         if texts[position] == "]":
-            depth = 0
-            while position >= 0:
-                depth += texts[position] == "]"
-                depth -= texts[position] == "["
-                if depth == 0:
-                    break
-                position -= 1
-            position -= 1
+            position = matching(texts, position, -1) - 1
         elif re.fullmatch(r"[A-Za-z_]\w*", texts[position]):
             if position > 0 and texts[position - 1] == ".":
                 position -= 2
@@ -365,11 +313,9 @@ def off_by_one(text):
         width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
         value = int(digits, {"b": 2, "d": 10, "h": 16}[base])
         value = value + 1 if value + 1 < (1 << width) else value - 1
-        if base == "b":
-            return f"{width}'b{value:0{len(digits)}b}"
-        if base == "h":
-            return f"{width}'h{value:0{len(digits)}x}"
-        return f"{width}'d{value}"
+        formats = {"b": f"{value:0{len(digits)}b}", "h": f"{value:0{len(digits)}x}",
+                   "d": str(value)}
+        return f"{width}'{base}{formats[base]}"
     if re.fullmatch(r"\d+", text):
         return str(int(text) + 1)
     return None
@@ -381,10 +327,8 @@ def drop_terms(code, tokens, low, high):
     depth = 0
     for position in range(low, high):
         text = texts[position]
-        if text in ("(", "[", "{"):
-            depth += 1
-        elif text in (")", "]", "}"):
-            depth -= 1
+        if depth_step(text):
+            depth += depth_step(text)
         elif depth == 0 and (text in (",", "inside", "?", ":")
                              or text in PRECEDENCE and is_binary(tokens, position)):
             operators.append((position, text))
@@ -411,9 +355,8 @@ def is_control(code, parsed):
     if words & DATA_WORDS:
         return False
     for word in words:
-        if word in CONTROL_WORDS or word.endswith(("valid", "ready")):
-            return True
-        if any(len(stem) > 3 and word.startswith(stem) for stem in CONTROL_WORDS):
+        if word in CONTROL_WORDS or word.endswith(("valid", "ready")) \
+                or any(len(stem) > 3 and word.startswith(stem) for stem in CONTROL_WORDS):
             return True
 
     # A register that steps itself by a constant is a counter
@@ -426,17 +369,14 @@ def is_control(code, parsed):
 
 
 def unit_of(path):
-    if path.parent.name == "common":
-        return "common"
-    return path.stem.split("_")[1]
+    return "common" if path.parent.name == "common" else path.stem.split("_")[1]
 
 
 def candidates():
     files = sorted((ROOT / "rtl").glob("tme_*.sv")) + sorted((ROOT / "rtl/common").glob("*.sv"))
     files = [f for f in files if f.name != "tme_pkg.sv" and not f.name.startswith("tme_top")]
     for path in files:
-        lines = path.read_text().splitlines()
-        for number, code in logic_lines(lines):
+        for number, code in logic_lines(path.read_text().splitlines()):
             parsed = parse_line(code)
             if not parsed:
                 continue
@@ -479,8 +419,7 @@ def main():
                         help="draw every row of this class")
     args = parser.parse_args()
 
-    existing = table_rows()
-    taken = {(row[2], row[5]) for row in existing}
+    taken = {(row[2], row[5]) for row in table_rows()}
     # Ids of rows that left are named in the text and never used again
     used = [int(number) for number in re.findall(r"\bM(\d+)\b", TABLE.read_text())] \
         if TABLE.exists() else []
@@ -499,9 +438,8 @@ def main():
     # Round robin over the units, the datapath half starting where the control half ended
     drawn = []
     start = 0
-    shares = [("control", args.count - args.count // 2), ("datapath", args.count // 2)]
-    if args.kind:
-        shares = [(args.kind, args.count)]
+    shares = [(args.kind, args.count)] if args.kind else \
+        [("control", args.count - args.count // 2), ("datapath", args.count // 2)]
     for kind, count in shares:
         position = start
         while count and any(pools.get((unit, kind)) for unit in units):
@@ -518,9 +456,7 @@ def main():
         cells = [f"M{next_id + offset:02d}", row["unit"], f"``{row['file']}``", str(row["line"]),
                  row["class"], f"``{row['old']}``", f"``{new_code.strip()}``",
                  f"``{default_test(row['unit'])}``", "not run"]
-        print("   * - " + cells[0])
-        for cell in cells[1:]:
-            print("     - " + cell)
+        print("   * - " + "\n     - ".join(cells))
 
 
 if __name__ == "__main__":
