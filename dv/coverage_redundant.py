@@ -17,37 +17,40 @@ def seconds(path):
         return 0.0
 
 
+def rtl_records(info, data):
+    """Writes the info file of some coverage data files and yields (source, kind, fields) of its
+    RTL lines (DA) and branch points (BRDA)"""
+    subprocess.run(["verilator_coverage", "--write-info", str(info)] + [str(path) for path in data],
+                   check=True, stdout=subprocess.DEVNULL)
+    source = ""
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = line[3:]
+        elif source.startswith("rtl/") and line.startswith(("DA:", "BRDA:")):
+            kind, fields = line.split(":", 1)
+            yield source, kind, fields.split(",")
+
+
 def points(folder, model):
     """The RTL lines, branch points and cover points of a test's model, and those it hit. The
     report counts a branch point once per instance, and the instances of a line's branch give
     lines of the same text in the info file, so a branch point is named by its model and its
     place among them."""
     data = folder / "coverage.dat"
-    info = folder / "hits.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(data)], check=True,
-                   stdout=subprocess.DEVNULL)
     every = set()
     hit = set()
     seen = collections.Counter()
-    source = ""
-    for line in info.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = line[3:]
-        elif not source.startswith("rtl/"):
-            continue
-        elif line.startswith("DA:"):
-            number, count = line[3:].split(",")[:2]
-            every.add(("line", source, number))
-            if int(count) > 0:
-                hit.add(("line", source, number))
-        elif line.startswith("BRDA:"):
-            number, block, branch, count = line[5:].split(",")
+    for source, kind, fields in rtl_records(folder / "hits.info", [data]):
+        if kind == "DA":
+            point, count = ("line", source, fields[0]), fields[1]
+        else:
+            number, block, branch, count = fields
             point = ("branch", model, source, number, block, branch)
             seen[point] += 1
             point += (seen[point],)
-            every.add(point)
-            if count != "-" and int(count) > 0:
-                hit.add(point)
+        every.add(point)
+        if count != "-" and int(count) > 0:
+            hit.add(point)
 
     # Cover points as the report reads them: the hierarchy field names the bin
     for line in data.read_text(errors="replace").splitlines():
@@ -65,21 +68,13 @@ def points(folder, model):
 
 def totals(out, names, build):
     """RTL lines and branch points, hit and in all, of the merged data of some tests"""
-    info = out / f"redundant_{build}.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info)] +
-                   [str(out / name / "coverage.dat") for name in names], check=True,
-                   stdout=subprocess.DEVNULL)
     counts = collections.Counter()
-    source = ""
-    for line in info.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = line[3:]
-        elif source.startswith("rtl/") and line.startswith(("DA:", "BRDA:")):
-            kind, fields = line.split(":", 1)
-            count = fields.split(",")[-1 if kind == "BRDA" else 1]
-            counts[kind] += 1
-            if count != "-" and int(count) > 0:
-                counts[kind + " hit"] += 1
+    data = [out / name / "coverage.dat" for name in names]
+    for _, kind, fields in rtl_records(out / f"redundant_{build}.info", data):
+        count = fields[-1 if kind == "BRDA" else 1]
+        counts[kind] += 1
+        if count != "-" and int(count) > 0:
+            counts[kind + " hit"] += 1
     return counts
 
 
@@ -102,17 +97,13 @@ def main():
             key = hashlib.md5(f"{build} {top} {lists}\n".encode()).hexdigest()[:12]
             tests[name] = points(args.out / name, f"{top}-{key}")
             models[f"{top}-{key}"].append(name)
-        hits = collections.Counter()
-        for _, hit in tests.values():
-            hits.update(hit)
+        hits = collections.Counter(point for _, hit in tests.values() for point in hit)
 
         # Points each model carries, hit or not. A model leaves only if the others carry all of
         # its points, so a model with branch points of its own stays.
-        carried = collections.Counter()
-        model_points = {}
-        for model, names in models.items():
-            model_points[model] = set().union(*(tests[name][0] for name in names))
-            carried.update(model_points[model])
+        model_points = {model: set().union(*(tests[name][0] for name in names))
+                        for model, names in models.items()}
+        carried = collections.Counter(point for every in model_points.values() for point in every)
 
         def cpu(model):
             return seconds(args.out / "models" / model / "time") + sum(
@@ -121,7 +112,6 @@ def main():
         # Whole models first, the costliest in build and run time first, then single tests,
         # the longest first
         left_out = []
-        dropped_models = []
         for model in sorted(models, key=cpu, reverse=True):
             trial = hits.copy()
             for name in models[model]:
@@ -131,7 +121,6 @@ def main():
                 hits = trial
                 carried.subtract(model_points[model])
                 left_out += models[model]
-                dropped_models.append(model)
                 print(f"{build}: model {model} adds nothing ({cpu(model):.0f} s to build and run)")
         for name in sorted(tests, key=lambda n: seconds(args.out / n / "time"), reverse=True):
             if name in left_out or not all(hits[hit] > 1 for hit in tests[name][1]):
