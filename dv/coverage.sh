@@ -4,80 +4,45 @@
 # points per build
 set -euo pipefail
 
-# The coverage run leaves out these tests of dv/tests.list. The accuracy runs are listed known
-# issues, which stop at their first error and so write no coverage data. On a full run of the
-# small build, every RTL line and branch point hit by one of the others was also hit by another
-# test. dv/coverage_redundant.py lists such tests, and whole models, from a finished run.
-dropped=(
-  top_measure_accuracy
-  top_measure_accuracy_large
-  top_measure_throughput
-  top_refine_accuracy_sad
-  formal_fork_small
-  top_refine_accuracy
-  top_refine_accuracy_large
-  top_refine_accuracy_sad_large
-  top_refine_accuracy_2
-  top_refine_accuracy_large_2
-  top_refine_accuracy_sad_2
-  top_refine_accuracy_sad_large_2
-  formal_regs_small
-  top_refine_throughput
-  winhv_small_state
-  fme_abort_small
-  fme_small
-  fme_small_2
-  fme_small_stall
-  fme_bi_small
-  sad_directed_small
-  sad_random_small
-  sad_random_small_2
-  formal_units
-  formal_units_state
-  top_measure_latency_large
-  top_measure_latency_bi_large
-  top_measure_throughput_large
-  top_refine_throughput_large
-  bi_abort_large
-  bi_abort_large_2
-  bi_large
-  bi_large_2
-  winhv_large
-  winhv_large_state
-  sad_directed_large
-  sad_random_large
-  sad_random_large_2
-  out_abort_large
-  out_large
-  out_reset_large
-  seq_large
-  seq_large_2
-)
+# The coverage run leaves out these tests of dv/tests.list, which make test still runs. Unless
+# said otherwise, every RTL line and branch point that a test hit on a full run was also hit by
+# another test. dv/coverage_redundant.py lists such tests, and whole models, from a finished run.
+# The top-level runs of the formal checkers are left out below as well, because each binds its
+# checker into the top level, which makes a model of its own, and the checkers hold no RTL lines.
+
+# The accuracy runs are listed known issues, which stop at their first error and so write no
+# coverage data
+dropped=(top_measure_accuracy top_measure_accuracy_large)
 
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
 # numbers, and Verilator draws other pictures from the same seed, on which the SATD line of the
 # small build found 94.5% instead of 98.4%. They are the longest runs of the list, and the other
 # refinement tests reach the same RTL.
-
-# The top-level runs of the formal checkers are left out as well. Each binds its checker into the
-# top level, which makes a model of its own to build, and the checkers hold no RTL lines.
+dropped+=(top_refine_accuracy top_refine_accuracy_large top_refine_accuracy_sad
+  top_refine_accuracy_sad_large top_refine_accuracy_2 top_refine_accuracy_large_2
+  top_refine_accuracy_sad_2 top_refine_accuracy_sad_large_2)
 
 # formal_regs_small binds the queue and push checkers into the register unit's testbench, which
-# also makes a model of its own. Every RTL point that it hit was also hit by regs_small or
-# regs_small_2, so its build of 161 s of CPU time bought nothing.
+# also makes a model of its own, whose build took 161 s of CPU time. regs_small and regs_small_2
+# hit every RTL point that it hit.
+dropped+=(formal_regs_small)
 
-# In the small build, the other tests of the list hit every RTL line and branch point that the tests
-# of the window and rings, the refinement unit and the SAD tree and the formal wrappers' testbench
-# hit, so most of those tests are left out. top_refine_throughput is the longest run of the small
-# build's list and added no point either. winhv_small stays, because the window's source banks were
-# rebuilt after that run was measured, and no top-level test reaches their bottom-fill wait.
+# Small build: the tests of the window and rings, the refinement unit and the SAD tree, the formal
+# wrappers' testbench and the two throughput runs, of which top_refine_throughput is the build's
+# longest. winhv_small stays, because the window's source banks were rebuilt after that run was
+# measured, and no top-level test reaches their bottom-fill wait.
+dropped+=(winhv_small_state fme_abort_small fme_small fme_small_2 fme_small_stall fme_bi_small
+  sad_directed_small sad_random_small sad_random_small_2 formal_units formal_units_state
+  top_measure_throughput top_refine_throughput)
 
-# In the large build the same holds for the unit tests of tme_bi, the window and rings, the SAD
-# tree and the sequencer, and for the output unit's tests without its checkers, which
-# formal_out_large and formal_out_abort_large run with them. Those five models took 1,160 s of CPU
-# time to build, tme_bi's 641 s of it. The throughput and read latency runs, the longest four of
-# the list at 1,482 s in Verilator, added no point either. dv/coverage_redundant.py shows all of
-# this on the coverage run of a revision.
+# Large build: the unit tests of tme_bi, the window and rings, the SAD tree and the sequencer, and
+# the output unit's tests without its checkers, which formal_out_large and formal_out_abort_large
+# run with them. Those five models took 1,160 s of CPU time to build, tme_bi's 641 s of it. The
+# throughput and read latency runs are the longest four of the list, at 1,482 s in Verilator.
+dropped+=(bi_abort_large bi_abort_large_2 bi_large bi_large_2 winhv_large winhv_large_state
+  sad_directed_large sad_random_large sad_random_large_2 out_abort_large out_large out_reset_large
+  seq_large seq_large_2 top_measure_latency_large top_measure_latency_bi_large
+  top_measure_throughput_large top_refine_throughput_large)
 
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
@@ -87,8 +52,8 @@ if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -E "^[[:space:]]*($names)[[:space:]]" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
-    awk '!($1 ~ /^formal_/ && $3 == "tb")' |
-    awk '{print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' | sort -k1,1n -k2,2n |
+    awk '!($1 ~ /^formal_/ && $3 == "tb") {print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' |
+    sort -k1,1n -k2,2n |
     cut -d' ' -f3-
   exit
 fi
