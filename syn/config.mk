@@ -97,6 +97,6 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
 export CORE_UTILIZATION = 40
 # Hold repair aims 10 ps past zero, because the routed wires of a layout with the current
-# placement left register paths 15.1 ps short of hold at BC
+# placement left a patch RAM write address 15.1 ps short of hold at BC
 export HOLD_SLACK_MARGIN = 10
 endif
