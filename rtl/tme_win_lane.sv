@@ -193,15 +193,18 @@ module tme_win_lane
   assign unused_beat = ^{beat_i.beat[4:2], beat_i.tag};
 
   // Checks
-  a_grant_asked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_gnt_o & ~ref_en_i) == '0)
-  else $error("tme_win_lane: refinement grant without a read");
-
-  // The loaders own different banks in every cycle and read only landed strips, so no read of
-  // theirs waits
+  // The loaders own different banks in every cycle and read only landed strips, so every read of
+  // theirs is granted. A grant that no read takes then only follows a stop, which ends a region
+  // after its next read was presented.
   a_read_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_gnt_o == ref_en_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_en_i & ~ref_gnt_o) == '0)
   else $error("tme_win_lane: refinement read %b refused (%b granted)", ref_en_i, ref_gnt_o);
+
+  a_grant_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_gnt_o & ~ref_en_i) != '0 |-> $past(
+      stop_i || job_start_i
+  ))
+  else $error("tme_win_lane: refinement grant %b without a read (%b read)", ref_gnt_o, ref_en_i);
 
   a_idle_when_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)

@@ -389,14 +389,14 @@ module tme_win_read
   else $error("tme_win_read: picture size or CTU row changed under a read");
 
   for (genvar req = 0; req < Requesters; req++) begin : g_check
+    // A presented read need not be made. Its grant still reads the RAMs and claims the bank.
     a_presented :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     en_i[req] == en_q[req] &&
-                     (en_i[req] -> x_i[req] == $past(
+                     en_i[req] |-> en_q[req] && x_i[req] == $past(
         next_x_i[req]
     ) && y_i[req] == $past(
         next_y_i[req]
-    )))
+    ))
     else $error("tme_win_read: requester %0d reads other than it presented", req);
 
     a_one_bank :

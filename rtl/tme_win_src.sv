@@ -414,10 +414,9 @@ module tme_win_src
   for (genvar reader = 0; reader < Readers; reader++) begin : g_check
     a_presented :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rd_en_i[reader] == en_q[reader] &&
-                     (rd_en_i[reader] -> rd_row_i[reader] == $past(
+                     rd_en_i[reader] |-> en_q[reader] && rd_row_i[reader] == $past(
         rd_next_row_i[reader]
-    )))
+    ))
     else $error("tme_win_src: reader %0d reads other than it presented", reader);
 
     for (genvar other = 0; other < reader; other++) begin : g_pair
