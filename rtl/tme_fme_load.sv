@@ -260,14 +260,23 @@ module tme_fme_load
 
   // Reads, up to one reference row and one source row a cycle. A region is complete after 16
   // cycles and its last grant, even when clamping leaves fewer rows to read, so the cycles of a
-  // CTU do not depend on its MVs and the two lanes stay in step.
+  // CTU do not depend on its MVs and the two lanes stay in step. After a refusal we make no read
+  // for a cycle, because the read we presented in the refused cycle assumed the grant.
+  logic active;
   logic reading;
+  logic refused_q;
 
-  assign reading = state_q == LoadRead && desc_q.valid;
+  assign active = state_q == LoadRead && desc_q.valid;
+  assign reading = active && !refused_q;
   assign ref_rd_en_o = reading && ref_pending;
   assign src_rd_en_o = reading && !src_done_q[src_row];
   assign ref_go = ref_rd_en_o && ref_rd_gnt_i;
   assign src_go = src_rd_en_o && src_rd_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refused_q <= 1'b0;
+    else refused_q <= !clear_i && ((ref_rd_en_o && !ref_go) || (src_rd_en_o && !src_go));
+  end
 
   always_comb begin
     ref_done = ref_done_q;
@@ -286,8 +295,9 @@ module tme_fme_load
   assign src_rd_y_o = desc_q.y + 6'(src_row);
 
   // Next reference read, presented a cycle ahead so that the window can look up its slots and
-  // bank. The shared phase counts every cycle. The rows that follow a grant and a refusal are both
-  // picked from registers, and the grant only chooses between them.
+  // bank. We present the read that follows if every read of this cycle is granted, so the grants
+  // never reach these outputs and the presented read comes from registers and the shared phase
+  // alone. This holds the region's end as well, which we foresee from the rows done or read now.
   function automatic logic [4:0] pick_row(logic [PatchSide-1:0] done, logic [3:0] last,
                                           logic [3:0] offset);
     logic [4:0] pick;
@@ -300,53 +310,55 @@ module tme_fme_load
     return pick;
   endfunction
 
+  logic [PatchSide-1:0] ref_taken;
+  logic [BlockSide-1:0] src_taken;
+  logic region_ends;
   logic [3:0] next_owned;
   logic [3:0] stay_offset;
   logic [3:0] fresh_offset;
-  logic [4:0] granted_pick;
-  logic [4:0] refused_pick;
+  logic [4:0] stay_pick;
   logic [4:0] fresh_pick;
   logic fresh;
   logic fresh_live;
   logic signed [13:0] fresh_x;
 
+  assign ref_taken = ref_done_q | ({PatchSide{ref_rd_en_o}} & (PatchSide'(1) << ref_row));
+  assign src_taken = src_done_q | ({BlockSide{src_rd_en_o}} & (BlockSide'(1) << src_row));
+  assign region_ends = state_q == LoadRead && row_q == 4'(PatchSide - 1) &&
+      (!desc_q.valid || (&(ref_taken | ref_beyond) && &src_taken));
+
   assign next_owned = ref_owned + 4'd1;
   assign stay_offset = (next_owned - ref_first) & 4'(RefBanks - 1);
   assign fresh_offset = (next_owned - (4'(span_start) + 4'(Above))) & 4'(RefBanks - 1);
-  assign granted_pick = pick_row(ref_done_q | (PatchSide'(1) << ref_row), span_last_q, stay_offset);
-  assign refused_pick = pick_row(ref_done_q, span_last_q, stay_offset);
+  assign stay_pick = pick_row(ref_taken, span_last_q, stay_offset);
   assign fresh_pick = pick_row('0, span_last, fresh_offset);
-  assign fresh = state_q == LoadFirst || complete;
+  assign fresh = state_q == LoadFirst || region_ends;
   assign fresh_live = ahead_q.valid &&
       ((state_q == LoadFirst) ? region_q < regions : next_region < regions);
   assign fresh_x = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, ahead_q.x})) +
       14'(ahead_mv_q.x) - 14'(PatchMargin);
 
   always_comb begin
-    logic [4:0] pick;
     if (fresh) begin
-      pick = fresh_pick;
-      ref_next_en_o = fresh_live && pick[4];
-      ref_next_x_o = fresh_x;
-      ref_next_y_o = 14'(span_start) + 14'(pick[3:0]);
+      ref_next_en_o = fresh_live && fresh_pick[4];
+      ref_next_x_o  = fresh_x;
+      ref_next_y_o  = 14'(span_start) + 14'(fresh_pick[3:0]);
     end else begin
-      pick = ref_go ? granted_pick : refused_pick;
-      ref_next_en_o = reading && pick[4];
-      ref_next_x_o = ref_rd_x_o;
-      ref_next_y_o = 14'(span_start_q) + 14'(pick[3:0]);
+      ref_next_en_o = active && stay_pick[4];
+      ref_next_x_o  = ref_rd_x_o;
+      ref_next_y_o  = 14'(span_start_q) + 14'(stay_pick[3:0]);
     end
-    if (clear_i) ref_next_en_o = 1'b0;
   end
 
   // Next source read, presented a cycle ahead in the same way. The next row is always the bank
-  // after this one, so it does not depend on this cycle's grant.
+  // after this one, so only the region's end depends on this cycle's reads.
   logic [5:0] next_desc_y;
   logic [2:0] next_src_row;
 
   assign next_desc_y   = fresh ? ahead_q.y : desc_q.y;
   assign next_src_row  = 3'(phase_i) + 3'd1 + 3'(Lane * Slots + Slot) - next_desc_y[2:0];
   assign src_next_y_o  = next_desc_y + 6'(next_src_row);
-  assign src_next_en_o = !clear_i && (fresh ? fresh_live : reading && !src_done_q[next_src_row]);
+  assign src_next_en_o = fresh ? fresh_live : active && !src_done_q[next_src_row];
 
   // Rows land a cycle after their grant, and the patch is written once its last row is in
   logic ref_valid_q;
@@ -399,23 +411,35 @@ module tme_fme_load
   logic unused;
   assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q.y};
 
+  // Every read was presented in the cycle before, and after a cycle without a refusal or a clear
+  // the loader makes exactly the reads it presented
   a_next_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_rd_en_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_rd_en_o |-> $past(
       ref_next_en_o
-  ) && (ref_rd_en_o -> ref_rd_x_o == $past(
+  ) && ref_rd_x_o == $past(
       ref_next_x_o
   ) && ref_rd_y_o == $past(
       ref_next_y_o
-  )))
+  ))
   else $error("tme_fme_load: reference read other than the one presented");
 
   a_next_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) src_rd_en_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) src_rd_en_o |-> $past(
       src_next_en_o
-  ) && (src_rd_en_o -> src_rd_y_o == $past(
+  ) && src_rd_y_o == $past(
       src_next_y_o
-  )))
+  ))
   else $error("tme_fme_load: source read other than the one presented");
+
+  a_presented_made :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !refused_q && !$past(
+      clear_i
+  ) |-> ref_rd_en_o == $past(
+      ref_next_en_o
+  ) && src_rd_en_o == $past(
+      src_next_en_o
+  ))
+  else $error("tme_fme_load: presented read not made without a refusal");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)
