@@ -24,6 +24,7 @@ module tb_win_read #(
     PhaseEdges,
     PhaseConflicts,
     PhaseLanding,
+    PhaseUnmade,
     PhaseCount
   } phase_e;
 
@@ -176,7 +177,10 @@ module tb_win_read #(
   endtask
 
   // Requesters. Each holds a drawn read and presents it as its next one, or presents its current
-  // read again when that read is refused.
+  // read again when that read is refused. In the unmade phase a requester presents its drawn read
+  // whatever its grant, as the loaders do. After a refusal it then makes no read for a cycle, so
+  // the read it presented may be granted and read from the RAMs with no one taking it, and it
+  // presents the refused read again.
   phase_e phase = PhaseMixed;
   logic drawing = 1'b0;
   logic [Requesters-1:0] draw_en = '0;
@@ -184,6 +188,9 @@ module tb_win_read #(
   logic signed [Requesters-1:0][13:0] draw_y = '0;
   int shared_x;
   int shared_y;
+  logic [Requesters-1:0] retry_q = '0;
+  logic signed [Requesters-1:0][13:0] retry_x;
+  logic signed [Requesters-1:0][13:0] retry_y;
 
   task automatic draw(int req);
     int low_x;
@@ -199,6 +206,12 @@ module tb_win_read #(
         draw_x[req] <= 14'(shared_x + $urandom_range(60));
         draw_y[req] <= 14'(shared_y + $urandom_range(1) * Banks);
       end
+      PhaseUnmade: begin
+        if ($urandom_range(1) != 0) draw_x[req] <= 14'(shared_x + $urandom_range(60));
+        else draw_x[req] <= 14'($urandom_range(int'(width) + 24) - 20);
+        if ($urandom_range(1) != 0) draw_y[req] <= 14'(shared_y + $urandom_range(1) * Banks);
+        else draw_y[req] <= 14'(ring_top() - 4 + $urandom_range(Rows + 8));
+      end
       default: begin
         low_x  = -20;
         high_x = int'(width) + 4;
@@ -208,9 +221,17 @@ module tb_win_read #(
     endcase
   endtask
 
+  logic unmade_phase;
+
+  assign unmade_phase = phase == PhaseUnmade;
+
   always_comb begin
     for (int req = 0; req < Requesters; req++) begin
-      if (en[req] && !gnt[req]) begin
+      if (retry_q[req]) begin
+        next_en[req] = 1'b1;
+        next_x[req]  = retry_x[req];
+        next_y[req]  = retry_y[req];
+      end else if (en[req] && !gnt[req] && !unmade_phase) begin
         next_en[req] = 1'b1;
         next_x[req]  = x[req];
         next_y[req]  = y[req];
@@ -222,9 +243,10 @@ module tb_win_read #(
     end
   end
 
-  // Model of the lookup and the grant: a read is granted when both strips it spans sat in ready
-  // slots a cycle ahead and no requester before it asks for one of those slots in the same bank
-  // with both of its own strips found
+  // Model of the lookup and the grant: a presented read is granted when both strips it spans sat
+  // in ready slots a cycle ahead and no requester before it presented one of those slots in the
+  // same bank with both of its own strips found, whether or not either read is made
+  logic [Requesters-1:0] presented = '0;
   logic [Requesters-1:0] model_found = '0;
   logic [Requesters-1:0][Slots-1:0] model_slots = '0;
   int model_bank[Requesters];
@@ -239,14 +261,21 @@ module tb_win_read #(
   endfunction
 
   logic [Requesters-1:0] model_gnt;
+  logic [Requesters-1:0] model_unmade_block;
 
   always_comb begin
     logic [Banks-1:0][Slots-1:0] taken;
-    taken = '0;
+    logic [Banks-1:0][Slots-1:0] unmade;
+    taken  = '0;
+    unmade = '0;
     for (int req = 0; req < Requesters; req++) begin
-      model_gnt[req] = en[req] && model_found[req] &&
+      model_gnt[req] = presented[req] && model_found[req] &&
           (taken[model_bank[req]] & model_slots[req]) == '0;
-      if (en[req] && model_found[req]) taken[model_bank[req]] |= model_slots[req];
+      model_unmade_block[req] = (unmade[model_bank[req]] & model_slots[req]) != '0;
+      if (presented[req] && model_found[req]) begin
+        taken[model_bank[req]] |= model_slots[req];
+        if (!en[req]) unmade[model_bank[req]] |= model_slots[req];
+      end
     end
   end
 
@@ -264,6 +293,8 @@ module tb_win_read #(
   int conflicts = 0;
   int not_ready = 0;
   int back_to_back = 0;
+  int unmade_grants = 0;
+  int unmade_blocks = 0;
   logic [Requesters-1:0] granted_q = '0;
 
   always @(posedge clk) begin
@@ -313,6 +344,8 @@ module tb_win_read #(
         end
         if (en[req] && !gnt[req] && model_found[req]) conflicts++;
         if (en[req] && !model_found[req]) not_ready++;
+        if (!en[req] && gnt[req]) unmade_grants++;
+        if (en[req] && model_found[req] && model_unmade_block[req]) unmade_blocks++;
       end
       granted_q <= en & gnt;
 
@@ -333,11 +366,21 @@ module tb_win_read #(
         if (first_slot >= 0) model_slots[req][first_slot] <= 1'b1;
         if (second_slot >= 0) model_slots[req][second_slot] <= 1'b1;
         model_bank[req] <= row % Banks;
+        presented[req]  <= next_en[req];
 
-        en[req] <= next_en[req];
-        x[req] <= next_x[req];
-        y[req] <= next_y[req];
-        if (!(en[req] && !gnt[req])) draw(req);
+        if (unmade_phase && en[req] && !gnt[req]) begin
+          en[req] <= 1'b0;
+          retry_q[req] <= 1'b1;
+          retry_x[req] <= x[req];
+          retry_y[req] <= y[req];
+          draw(req);
+        end else begin
+          en[req] <= next_en[req];
+          x[req] <= next_x[req];
+          y[req] <= next_y[req];
+          retry_q[req] <= 1'b0;
+          if (!retry_q[req] && !(en[req] && !gnt[req])) draw(req);
+        end
       end
     end
   end
@@ -354,14 +397,16 @@ module tb_win_read #(
     repeat (2) @(posedge clk);
     phase = which;
     fill_ring();
-    shared_x = $urandom_range(int'(width) - 1);
-    shared_y = ring_top() + 8 + $urandom_range(Rows - 20);
-    if (which == PhaseLanding) slot_ready[slot_of_strip[0]] = 1'b0;
-    late_slot = slot_of_strip[0];
+    shared_x  = $urandom_range(int'(width) - 1);
+    shared_y  = ring_top() + 8 + $urandom_range(Rows - 20);
+    late_slot = (which == PhaseUnmade) ? slot_of_strip[shared_x/StripCols] : slot_of_strip[0];
+    if (which == PhaseLanding || which == PhaseUnmade) slot_ready[late_slot] = 1'b0;
     drawing <= 1'b1;
     for (int step = 0; step < PhaseCycles; step++) begin
       @(posedge clk);
-      if (which == PhaseLanding && step == PhaseCycles / 3) slot_ready[late_slot] <= 1'b1;
+      if ((which == PhaseLanding || which == PhaseUnmade) && step == PhaseCycles / 3) begin
+        slot_ready[late_slot] <= 1'b1;
+      end
     end
   endtask
 
@@ -375,6 +420,7 @@ module tb_win_read #(
     run_phase(PhaseEdges, 70, 300, 2);
     run_phase(PhaseConflicts, 250, 400, 3);
     run_phase(PhaseLanding, 300, 260, 2);
+    run_phase(PhaseUnmade, 250, 400, 3);
     drawing <= 1'b0;
     repeat (DrainCycles) @(posedge clk);
 
@@ -382,8 +428,11 @@ module tb_win_read #(
              reads, two_strips, left_edges, right_edges, clamped_rows);
     $display("refused for a bank %0d, for a slot not ready %0d, back-to-back grants %0d",
              conflicts, not_ready, back_to_back);
+    $display("grants of unmade reads %0d, reads refused for an unmade read %0d", unmade_grants,
+             unmade_blocks);
     if (two_strips == 0 || left_edges == 0 || right_edges == 0 || clamped_rows == 0 ||
-        not_ready == 0 || back_to_back == 0 || (Requesters > 1 && conflicts == 0)) begin
+        not_ready == 0 || back_to_back == 0 || unmade_grants == 0 ||
+        (Requesters > 1 && (conflicts == 0 || unmade_blocks == 0))) begin
       fail("a case of the test plan was not reached");
     end
     if (errors == 0) $display("TEST tb_win_read PASSED");
