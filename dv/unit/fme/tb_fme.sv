@@ -81,6 +81,11 @@ module tb_fme #(
   logic [PuIndexBits-1:0] up_addr;
   pu_result_t up_res;
   logic up_release;
+  logic [Slots-1:0] ref_next_en;
+  logic signed [Slots-1:0][13:0] ref_next_x;
+  logic signed [Slots-1:0][13:0] ref_next_y;
+  logic [Slots-1:0] src_next_en;
+  logic [Slots-1:0][5:0] src_next_y;
   logic [Slots-1:0] ref_rd_en;
   logic [Slots-1:0] ref_rd_gnt;
   logic [Slots-1:0] src_rd_gnt;
@@ -125,16 +130,16 @@ module tb_fme #(
       .up_addr_o    (up_addr),
       .up_res_i     (up_res),
       .up_release_o (up_release),
-      .ref_next_en_o(),
-      .ref_next_x_o (),
-      .ref_next_y_o (),
+      .ref_next_en_o(ref_next_en),
+      .ref_next_x_o (ref_next_x),
+      .ref_next_y_o (ref_next_y),
       .ref_rd_en_o  (ref_rd_en),
       .ref_rd_gnt_i (ref_rd_gnt),
       .ref_rd_x_o   (ref_rd_x),
       .ref_rd_y_o   (ref_rd_y),
       .ref_rd_data_i(ref_rd_data),
-      .src_next_en_o(),
-      .src_next_y_o (),
+      .src_next_en_o(src_next_en),
+      .src_next_y_o (src_next_y),
       .src_rd_en_o  (src_rd_en),
       .src_rd_gnt_i (src_rd_gnt),
       .src_rd_x_o   (src_rd_x),
@@ -193,6 +198,58 @@ module tb_fme #(
       ref_rd_gnt[slot] <= !stall || $urandom_range(3) != 0;
       src_rd_gnt[slot] <= !stall || $urandom_range(3) != 0;
     end
+  end
+
+  // Every read must be the one presented a cycle before. A presented read may go unmade only in
+  // the cycle after a refusal or a stop, and with +stall each run must reach that case.
+  logic [Slots-1:0] ref_presented_q;
+  logic signed [Slots-1:0][13:0] ref_presented_x_q;
+  logic signed [Slots-1:0][13:0] ref_presented_y_q;
+  logic [Slots-1:0] src_presented_q;
+  logic [Slots-1:0][5:0] src_presented_y_q;
+  logic [Slots-1:0] refused_q;
+  logic stopped_q;
+  int refusals;
+  int unmade_reads;
+  int read_errors;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic unmade;
+        if (ref_rd_en[slot] && !(ref_presented_q[slot] && ref_rd_x[slot] == ref_presented_x_q[slot] &&
+                                 ref_rd_y[slot] == ref_presented_y_q[slot])) begin
+          $error("tb_fme: slot %0d reference read (%0d,%0d) not presented", slot, ref_rd_x[slot],
+                 ref_rd_y[slot]);
+          read_errors++;
+        end
+        if (src_rd_en[slot] && !(src_presented_q[slot] && src_rd_y[slot] == src_presented_y_q[slot]))
+        begin
+          $error("tb_fme: slot %0d source read of row %0d not presented", slot, src_rd_y[slot]);
+          read_errors++;
+        end
+        unmade = (ref_presented_q[slot] && !ref_rd_en[slot]) ||
+            (src_presented_q[slot] && !src_rd_en[slot]);
+        if (unmade && refused_q[slot]) unmade_reads++;
+        else if (unmade && !stopped_q) begin
+          $error("tb_fme: slot %0d presented read not made without a refusal", slot);
+          read_errors++;
+        end
+        if ((ref_rd_en[slot] && !ref_rd_gnt[slot]) || (src_rd_en[slot] && !src_rd_gnt[slot])) begin
+          refusals++;
+        end
+      end
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      refused_q[slot] <= (ref_rd_en[slot] && !ref_rd_gnt[slot]) ||
+          (src_rd_en[slot] && !src_rd_gnt[slot]);
+    end
+    stopped_q <= job_start || abort;
+    ref_presented_q <= ref_next_en;
+    ref_presented_x_q <= ref_next_x;
+    ref_presented_y_q <= ref_next_y;
+    src_presented_q <= src_next_en;
+    src_presented_y_q <= src_next_y;
   end
 
   // Final-prediction stream, taken at random with +stall. Every beat is compared with the
@@ -516,6 +573,9 @@ module tb_fme #(
     bi_errors = 0;
     bi_blocks_checked = 0;
     bi_held = 1'b0;
+    refusals = 0;
+    unmade_reads = 0;
+    read_errors = 0;
     void'($value$plusargs("seed=%d", seed));
     tb_mem_init(32'h0020_0000);
     job_start = 1'b0;
@@ -573,11 +633,18 @@ module tb_fme #(
       $error("tb_fme: no final-prediction block checked");
       errors++;
     end
-    errors += bi_errors;
+    errors += bi_errors + read_errors;
+    if (stall && (refusals == 0 || unmade_reads == 0)) begin
+      $error("tb_fme: %0d refusals and %0d presented reads left unmade after one", refusals,
+             unmade_reads);
+      errors++;
+    end
     if (refined_pus == 0) begin
       $error("tb_fme: no PU was refined");
       errors++;
     end
+    $display("tb_fme: %0d refusals, %0d presented reads left unmade after one", refusals,
+             unmade_reads);
     $display("tb_fme: %0d entries checked, %0d refined, %0d blocks checked, %0d errors", checked,
              refined_pus, bi_blocks_checked, errors);
     if (errors != 0) $error("tb_fme: FAILED");
