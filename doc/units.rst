@@ -169,6 +169,15 @@ presented again. In the block this never happens, because the loaders start
 only on landed strips and own different banks in every cycle, and tme_win_lane
 asserts that every read is granted in its own cycle.
 
+A requester need not make the read it presented. The grant is worked out from
+the presented read alone, so such a read is still granted when nothing blocks
+it. Its grant reads the RAMs, the samples are dropped, and it blocks a
+requester of a higher slot that asks for the same bank of a shared strip, as
+any presented read does. A loader leaves a presented read unmade in the cycle
+after a refusal and in the cycle after a stop (see tme_fme). Since no read of
+the block is refused, tme_win_lane asserts that a grant goes untaken only in
+the cycle after an abort or a job start.
+
 Each source bank has a read port and a write port and holds its rows of both
 buffers. There is one bank per refinement reader, rounded up to a power of two
 (eight in the large build, one in the small one). Source row r of buffer b is
@@ -178,7 +187,8 @@ ahead (``fme_src_next_*``), and we register its bank, its bank entry and
 whether a reader before it asks for the same bank in the same cycle, so the
 grant is again an AND of registers. The first reader of a bank wins, which is
 the fixed order of lane 0 slot 0 first. In the block this never refuses a read,
-because every loader owns a different source bank in each cycle. A
+because every loader owns a different source bank in each cycle. A presented
+source read may go unmade in the same way as a reference read. A
 landing row always takes the write port of its bank, and the bottom fill of a
 buffer waits a cycle when a landing row or the other buffer's fill writes the
 same bank. The writer of a strip or of a source buffer never meets a reader,
@@ -214,26 +224,30 @@ is in.
      - in
      - 16 reference samples from picture position (x, y) for the CTU row of
        fme_ctu_y_i. The position is clamped into the picture and into the
-       rows the ring holds. The request must be the one presented on
-       ``fme_next_*`` in the cycle before, and the picture size and CTU row
-       must hold while requests are presented
+       rows the ring holds. A request must be the one presented on
+       ``fme_next_*`` in the cycle before, but a presented request may be left
+       unmade. The picture size and CTU row must hold while requests are
+       presented
    * - fme_ref_gnt_o, fme_ref_data_o
      - out
-     - Grant in the cycle of the request, when its strips had landed a cycle
-       earlier and no request of a lower slot whose strips had landed asks for
-       the same bank of a shared strip. Samples a cycle after the grant
+     - Grant of the request presented in the cycle before, when its strips had
+       landed by then and no request of a lower slot whose strips had landed
+       was presented for the same bank of a shared strip. The grant comes
+       whether or not the request is made. Samples a cycle after the grant
    * - fme_src_next_en_i[lane][slot], fme_src_next_y_i
      - in
      - The source request that the slot will make in the next cycle
    * - fme_src_en_i[lane][slot], fme_src_x_i, fme_src_y_i, fme_src_buffer_i
      - in
      - 8 source samples from (x, y) of the CTU in the given source buffer.
-       Columns past 63 read column 63. The request must be the one presented
-       on ``fme_src_next_*`` in the cycle before
+       Columns past 63 read column 63. A request must be the one presented
+       on ``fme_src_next_*`` in the cycle before, but a presented request may
+       be left unmade
    * - fme_src_gnt_o, fme_src_data_o
      - out
-     - Grant in the cycle of the request, lane 0 slot 0 first among requests
-       for the same bank. Samples a cycle after the grant
+     - Grant of the request presented in the cycle before, lane 0 slot 0 first
+       among presented requests for the same bank, whether or not the request
+       is made. Samples a cycle after the grant
    * - idle_o
      - out
      - No fetch in progress
@@ -508,6 +522,19 @@ and 12. The loaders therefore never meet, and every request is granted at
 once. The small build has one loader per lane, one ring bank and one source
 bank, so its loader owns both banks in every cycle and the phase plays no part.
 
+A loader presents its next reads a cycle ahead, and it presents the reads that
+follow if every read of the current cycle is granted. The next reference row is
+picked with the current row counted as read, and the next region's first reads
+are presented when the region would complete with the current reads. The
+presented reads thus come from the loader's registers, the bank phase and the
+registered CTU and job fields, and no grant, abort or job start reaches
+``ref_next_*`` or ``src_next_*`` within the cycle. The loader's own state still
+follows the real grants. After a refusal the presented reads may be wrong, so
+the loader makes no read in the next cycle and presents again from its state,
+and a refusal costs one cycle more. After a stop the loader is idle, and the
+reads it presented in the cycle of the stop are not made either. No read of the
+block is refused, so none of this changes a cycle of the block.
+
 Rows that fall outside the picture or the ring would be clamped by tme_win to
 an edge row, which lies in a bank that another loader owns. The loader clamps
 them itself instead. It reads each distinct row of the patch once and writes
@@ -719,10 +746,13 @@ Ports
      - out, in, out, out, in
      - 16 reference samples from picture position (x, y), a cycle after the
        grant. Positions outside the picture read the nearest edge sample.
-       A request that is not granted may be replaced by another row
+       After a request of either kind that is not granted, the loader makes
+       no request in the next cycle
    * - ref_next_en_o[S], ref_next_x_o, ref_next_y_o
      - out
-     - The reference request of the next cycle, given this cycle's grants
+     - The reference request of the next cycle if every request of this
+       cycle is granted. It is driven from registers only, and it is not
+       made after a refusal or a stop
    * - src_rd_en_o[S], src_rd_gnt_i, src_rd_x_o, src_rd_y_o, src_rd_data_i
      - out, in, out, out, in
      - 8 source samples of the CTU from (x, y), a cycle after the grant.
@@ -732,8 +762,8 @@ Ports
        masked
    * - src_next_en_o[S], src_next_y_o
      - out
-     - The source request of the next cycle, given this cycle's grants,
-       which can end the region and start the next one
+     - The source request of the next cycle if every request of this cycle
+       is granted, in the same way
    * - bi_valid_o, bi_ready_i, bi_o, bi_lambda_o
      - out, in, out, out
      - Final-prediction stream to tme_bi
