@@ -89,10 +89,11 @@ module tme_fme_load
   logic [6:0] next_region;
   region_t desc;
 
-  // The next region is described ahead in two registered halves, and its rows are worked out
-  // from the description when the current region completes, so the lookup and the row span
-  // never share a cycle. A region that the chosen split leaves idle takes its 16 cycles without
-  // reads, which keeps the cycles of a CTU the same whatever the split.
+  // The next region is described ahead in two registered halves, and the second half holds the
+  // region's row span as well, so the lookup and the row span never share a cycle and the first
+  // reads of the next region are presented from registers. A region that the chosen split leaves
+  // idle takes its 16 cycles without reads, which keeps the cycles of a CTU the same whatever the
+  // split.
   logic [6:0] look_q;
   region_part_t part_q;
   region_t ahead_q;
@@ -102,12 +103,6 @@ module tme_fme_load
   assign next_region = region_q + 7'(Slots);
   assign desc = region_finish(id_q, part_q);
   assign next_mv = part_q.pu ? ctx_q[part_q.cu].mv1 : ctx_q[part_q.cu].mv0;
-
-  always_ff @(posedge clk_i) begin
-    part_q <= region_start(Cfg, id_q, look_q, ctx_q);
-    ahead_q <= desc;
-    ahead_mv_q <= next_mv;
-  end
 
   // Rows of the next patch. Rows outside the picture or the ring take the nearest edge row, so we
   // read the span of distinct rows once and write each edge row into every patch row that takes
@@ -144,7 +139,7 @@ module tme_fme_load
     end
   end
 
-  assign patch_top = ctu_top_q + 15'(ahead_q.y) + 15'(ahead_mv_q.y) - 15'(PatchMargin);
+  assign patch_top = ctu_top_q + 15'(desc.y) + 15'(next_mv.y) - 15'(PatchMargin);
   assign patch_bottom = patch_top + 15'(PatchSide - 1);
   assign span_start = 13'((patch_top < ring_first_q) ? ring_first_q :
                           (patch_top > ring_last_q) ? ring_last_q : patch_top);
@@ -152,6 +147,29 @@ module tme_fme_load
       (patch_bottom > ring_last_q) ? ring_last_q : patch_bottom;
   assign span_skip = 4'($signed({2'b00, span_start}) - patch_top);
   assign span_last = 4'(span_end - $signed({2'b00, span_start}));
+
+  // Patch rows past the span are never read, so a region starts with them counted as done
+  logic [PatchSide-1:0] span_beyond;
+
+  always_comb begin
+    for (int row = 0; row < PatchSide; row++) span_beyond[row] = 4'(row) > span_last;
+  end
+
+  // Description and span of the next region
+  logic [12:0] ahead_start_q;
+  logic [3:0] ahead_skip_q;
+  logic [3:0] ahead_last_q;
+  logic [PatchSide-1:0] ahead_beyond_q;
+
+  always_ff @(posedge clk_i) begin
+    part_q <= region_start(Cfg, id_q, look_q, ctx_q);
+    ahead_q <= desc;
+    ahead_mv_q <= next_mv;
+    ahead_start_q <= span_start;
+    ahead_skip_q <= span_skip;
+    ahead_last_q <= span_last;
+    ahead_beyond_q <= span_beyond;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,11 +213,11 @@ module tme_fme_load
           desc_q <= ahead_q;
           mv_q <= ahead_mv_q;
           look_q <= next_region;
-          span_start_q <= span_start;
-          span_skip_q <= span_skip;
-          span_last_q <= span_last;
+          span_start_q <= ahead_start_q;
+          span_skip_q <= ahead_skip_q;
+          span_last_q <= ahead_last_q;
           row_q <= '0;
-          ref_done_q <= '0;
+          ref_done_q <= ahead_beyond_q;
           src_done_q <= '0;
           if (region_q >= regions) state_q <= LoadIdle;
           else state_q <= LoadRead;
@@ -211,11 +229,11 @@ module tme_fme_load
           if (complete) begin
             desc_q <= ahead_q;
             mv_q <= ahead_mv_q;
-            span_start_q <= span_start;
-            span_skip_q <= span_skip;
-            span_last_q <= span_last;
+            span_start_q <= ahead_start_q;
+            span_skip_q <= ahead_skip_q;
+            span_last_q <= ahead_last_q;
             row_q <= '0;
-            ref_done_q <= '0;
+            ref_done_q <= ahead_beyond_q;
             src_done_q <= '0;
             region_q <= next_region;
             look_q <= look_q + 7'(Slots);
@@ -239,7 +257,6 @@ module tme_fme_load
   logic [2:0] src_row;
   logic [3:0] ref_row;
   logic ref_pending;
-  logic [PatchSide-1:0] ref_beyond;
 
   assign ref_owned = 4'(phase_i) + 4'(Slot);
   assign ref_first = 4'(span_start_q) + 4'(Above);
@@ -250,8 +267,7 @@ module tme_fme_load
     ref_row = '0;
     ref_pending = 1'b0;
     for (int row = PatchSide - 1; row >= 0; row--) begin
-      ref_beyond[row] = 4'(row) > span_last_q;
-      if ((4'(row) & 4'(RefBanks - 1)) == ref_offset && !ref_done_q[row] && !ref_beyond[row]) begin
+      if ((4'(row) & 4'(RefBanks - 1)) == ref_offset && !ref_done_q[row]) begin
         ref_row = 4'(row);
         ref_pending = 1'b1;
       end
@@ -286,7 +302,7 @@ module tme_fme_load
   end
 
   assign complete = state_q == LoadRead && row_q == 4'(PatchSide - 1) &&
-      (!desc_q.valid || (&(ref_done | ref_beyond) && &src_done));
+      (!desc_q.valid || (&ref_done && &src_done));
   assign ref_rd_x_o = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, desc_q.x})) +
       14'(mv_q.x) - 14'(PatchMargin);
   assign ref_rd_y_o = 14'(span_start_q) + 14'(ref_row);
@@ -298,12 +314,14 @@ module tme_fme_load
   // bank. We present the read that follows if every read of this cycle is granted, so the grants
   // never reach these outputs and the presented read comes from registers and the shared phase
   // alone. This holds the region's end as well, which we foresee from the rows done or read now.
-  function automatic logic [4:0] pick_row(logic [PatchSide-1:0] done, logic [3:0] last,
-                                          logic [3:0] offset);
+  // This cycle's row is the lowest row not done in the owned bank, so we mark as read every row
+  // of that bank with no undone row of the bank below it, which keeps the pick of the row off
+  // these paths. With more than one bank the next row lies in another bank than this one.
+  function automatic logic [4:0] pick_row(logic [PatchSide-1:0] done, logic [3:0] offset);
     logic [4:0] pick;
     pick = '0;
     for (int row = PatchSide - 1; row >= 0; row--) begin
-      if ((4'(row) & 4'(RefBanks - 1)) == offset && !done[row] && 4'(row) <= last) begin
+      if ((4'(row) & 4'(RefBanks - 1)) == offset && !done[row]) begin
         pick = {1'b1, 4'(row)};
       end
     end
@@ -311,6 +329,8 @@ module tme_fme_load
   endfunction
 
   logic [PatchSide-1:0] ref_taken;
+  logic [PatchSide-1:0] open_below;
+  logic [PatchSide-1:0] in_bank;
   logic [BlockSide-1:0] src_taken;
   logic region_ends;
   logic [3:0] next_owned;
@@ -322,16 +342,26 @@ module tme_fme_load
   logic fresh_live;
   logic signed [13:0] fresh_x;
 
-  assign ref_taken = ref_done_q | ({PatchSide{ref_rd_en_o}} & (PatchSide'(1) << ref_row));
+  always_comb begin
+    open_below = '0;
+    for (int row = RefBanks; row < PatchSide; row++) begin
+      open_below[row] = open_below[row-RefBanks] || !ref_done_q[row-RefBanks];
+    end
+    for (int row = 0; row < PatchSide; row++) begin
+      in_bank[row] = (4'(row) & 4'(RefBanks - 1)) == ref_offset;
+    end
+  end
+
+  assign ref_taken = ref_done_q | ({PatchSide{ref_rd_en_o}} & in_bank & ~open_below);
   assign src_taken = src_done_q | ({BlockSide{src_rd_en_o}} & (BlockSide'(1) << src_row));
   assign region_ends = state_q == LoadRead && row_q == 4'(PatchSide - 1) &&
-      (!desc_q.valid || (&(ref_taken | ref_beyond) && &src_taken));
+      (!desc_q.valid || (&ref_taken && &src_taken));
 
   assign next_owned = ref_owned + 4'd1;
   assign stay_offset = (next_owned - ref_first) & 4'(RefBanks - 1);
-  assign fresh_offset = (next_owned - (4'(span_start) + 4'(Above))) & 4'(RefBanks - 1);
-  assign stay_pick = pick_row(ref_taken, span_last_q, stay_offset);
-  assign fresh_pick = pick_row('0, span_last, fresh_offset);
+  assign fresh_offset = (next_owned - (4'(ahead_start_q) + 4'(Above))) & 4'(RefBanks - 1);
+  assign stay_pick = pick_row((RefBanks > 1) ? ref_done_q : ref_taken, stay_offset);
+  assign fresh_pick = pick_row(ahead_beyond_q, fresh_offset);
   assign fresh = state_q == LoadFirst || region_ends;
   assign fresh_live = ahead_q.valid &&
       ((state_q == LoadFirst) ? region_q < regions : next_region < regions);
@@ -342,7 +372,7 @@ module tme_fme_load
     if (fresh) begin
       ref_next_en_o = fresh_live && fresh_pick[4];
       ref_next_x_o  = fresh_x;
-      ref_next_y_o  = 14'(span_start) + 14'(fresh_pick[3:0]);
+      ref_next_y_o  = 14'(ahead_start_q) + 14'(fresh_pick[3:0]);
     end else begin
       ref_next_en_o = active && stay_pick[4];
       ref_next_x_o  = ref_rd_x_o;
@@ -440,6 +470,16 @@ module tme_fme_load
       src_next_en_o
   ))
   else $error("tme_fme_load: presented read not made without a refusal");
+
+  // The span of the first region is worked out a cycle after the start from the registered CTU
+  // row, so the row must hold from the start
+  a_bounds_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != LoadIdle |-> $stable(
+      ctu_y_i
+  ) && $stable(
+      height_i
+  ))
+  else $error("tme_fme_load: CTU row or picture height changed while loading");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)
