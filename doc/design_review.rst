@@ -301,3 +301,73 @@ the chain out of the grant, so the grant is an AND of registers. The bank
 phase keeps the loaders apart, so in the block every read is granted at once,
 which ``tme_win_lane`` asserts. ``winread_large`` makes the loaders meet on
 purpose and checks the refusals against its model.
+
+Review of the loader's read requests
+------------------------------------
+
+The loaders used to pick the read they present for the next cycle with this
+cycle's grants, because a grant can end a region, so tme_fme had a path from
+its grant inputs to its next-read outputs. A loader now presents the reads that
+follow if every read of the cycle is granted, skips a cycle after a refusal,
+and tme_win may grant a presented read that is never made. A reviewer who had
+no part in the change worked the unit interfaces through refusals in the last
+cycle of a region (reference granted and source refused, and the reverse),
+refusals before the last region of a group or CTU, one bank and four banks,
+unmade reads meeting other slots, a stop in the cycle of a refusal, and slot
+readiness changing between presentation and read. No case corrupted data or
+hung, and no cycle of the block moves, because no read of the block is
+refused. The findings below were shown on the documents.
+
+.. list-table:: Findings of the read-request review
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - R4
+     - The note said a refusal costs one cycle. In the large build a loader
+       owns a ring bank every fourth cycle and a source bank every eighth, so
+       a source row refused in the second cycle of a region and the rows of the
+       skipped cycle are read 4 to 8 cycles later, and the region takes 19
+       cycles instead of 16.
+     - medium
+     - The unit interfaces give the rule instead of a figure: a lost row is
+       read the next time the loader owns its bank.
+     - ``fme_large_stall`` and ``fme_small_stall`` refuse grants at random and
+       check every result against the model. Passing.
+   * - R5
+     - tme_win said a refused read must be presented again, while the loader
+       presents reads of the banks it owns next and presents the refused row
+       again only when its bank comes round. A grant model built on the first
+       rule would flag a correct loader.
+     - medium
+     - A refused read is presented again later, possibly after other reads.
+     - The grant model of ``winread_large`` and the checks of ``fme_*_stall``
+       accept other rows first. Passing.
+   * - R6
+     - After a refusal the read presented for the skipped cycle can be refused
+       too. It was not said whether that counts as a refusal, so a loader could
+       skip a second cycle, and the unit test's check had two readings.
+     - medium
+     - A refusal is a low grant of a read that was made. The grant of a read
+       that was presented and not made is ignored.
+     - ``fme_small_stall`` and ``fme_large_stall`` assert that a presented read
+       goes unmade only after a refusal or a stop. Passing.
+   * - R7
+     - Nothing said that the source buffer must hold from presentation to read.
+       If the buffer were taken at presentation, the first read of a new CTU
+       would read the other buffer.
+     - medium
+     - No change to the design. tme_win takes the buffer in the cycle of the
+       read, which the unit interfaces now say.
+     - ``top_basic_sizes`` and the refinement tests run CTUs in both buffers
+       against the model. Passing.
+   * - R8
+     - tme_win's text still described the claim of a lower slot and the landed
+       check in the cycle of the read.
+     - low
+     - The text speaks of the presented read, as the port table does.
+     - None needed.

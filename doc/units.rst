@@ -149,8 +149,9 @@ A reference requester presents each read a cycle before it makes it
 its first and last column, the bank and bank row of its clamped picture row,
 and which of its 16 samples lie past the left or right picture edge, and
 register all of it. A read is refused when a requester of a lower slot, with
-both of its strips landed, asks in the same cycle for the same bank of a strip
-that the two share, whether or not that requester is granted itself. We work
+both of its strips landed by then, presented a read for the same bank of a
+strip that the two share in the same cycle, whether or not that read is made
+or granted. We work
 this out with the lookup too, so in the cycle of the read the grant is an AND
 of registers and the RAMs take their enables and rows from the registered
 claims.
@@ -164,10 +165,11 @@ A read at x = 190 takes strips 2 and 3, shifts by 62, and samples 10 to 15 take
 column 199. The size of this path grows with the log of the strip width, plus
 one AND-OR select of two strip words per requester.
 
-A read whose strips have not both landed a cycle ahead is refused and must be
-presented again. In the block this never happens, because the loaders start
-only on landed strips and own different banks in every cycle, and tme_win_lane
-asserts that every read is granted in its own cycle.
+A read whose strips had not both landed when it was presented is refused. The
+requester presents it again later, possibly after other reads. In the block
+this never happens, because the loaders start only on landed strips and own
+different banks in every cycle, and tme_win_lane asserts that every read that
+is made is granted.
 
 A requester need not make the read it presented. The grant is worked out from
 the presented read alone, so such a read is still granted when nothing blocks
@@ -188,7 +190,10 @@ whether a reader before it asks for the same bank in the same cycle, so the
 grant is again an AND of registers. The first reader of a bank wins, which is
 the fixed order of lane 0 slot 0 first. In the block this never refuses a read,
 because every loader owns a different source bank in each cycle. A presented
-source read may go unmade in the same way as a reference read. A
+source read may go unmade in the same way as a reference read. The source
+buffer (``fme_src_buffer_i``) is taken in the cycle of the read, not when the
+read is presented, so the buffer that alternates per CTU needs no rule of its
+own here. A
 landing row always takes the write port of its bank, and the bottom fill of a
 buffer waits a cycle when a landing row or the other buffer's fill writes the
 same bank. The writer of a strip or of a source buffer never meets a reader,
@@ -537,10 +542,18 @@ presented reads thus come from the loader's registers, the bank phase and the
 registered CTU and job fields, and no grant, abort or job start reaches
 ``ref_next_*`` or ``src_next_*`` within the cycle. The loader's own state still
 follows the real grants. After a refusal the presented reads may be wrong, so
-the loader makes no read in the next cycle and presents again from its state,
-and a refusal costs one cycle more. After a stop the loader is idle, and the
-reads it presented in the cycle of the stop are not made either. No read of the
-block is refused, so none of this changes a cycle of the block.
+the loader makes no read in the next cycle and presents again from its state.
+A refusal is a low grant of a read that the loader made. The grant of a read
+that was presented but not made is ignored, whether it is high or low. A row
+lost to a refusal, and every row that the loader would have read in the cycle
+it skips, is read the next time the loader owns its bank, so a refusal delays
+the region by more than the skipped cycle. In the large build a lost reference
+row waits up to four cycles for its ring bank and a lost source row up to
+eight for its source bank. In the small build, where the loader owns its only
+banks in every cycle, a refused reference read delays the region by two cycles
+and a refused source read by at least one. After a stop the loader is idle, and the reads it presented
+in the cycle of the stop are not made either. No read of the block is refused,
+so none of this changes a cycle of the block.
 
 Rows that fall outside the picture or the ring would be clamped by tme_win to
 an edge row, which lies in a bank that another loader owns. The loader clamps
