@@ -67,6 +67,9 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_win.tcl
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+# Hold repair aims 10 ps past zero, because the routed wires left an input path from rd_beat_i
+# 0.4 ps short of hold at BC
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
