@@ -25,71 +25,72 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 22,484
-     - 4,005
+     - 22,341
+     - 3,991
      - 6,157
      - 1
      - 8,192
    * - tme_rd
-     - 24,110
-     - 4,055
+     - 24,335
+     - 4,064
      - 6,275
      - 2
      - 16,384
    * - tme_win
-     - 44,636
-     - 41,630
+     - 44,424
+     - 41,597
      - 9,155
      - 20
      - 851,968
    * - tme_hv
-     - 102,316
-     - 40,722
+     - 102,106
+     - 40,681
      - 19,884
      - 356
      - 603,008
    * - tme_sad
-     - 15,203
-     - 2,082
+     - 15,405
+     - 2,081
      - 2,274
      - 0
      - 0
    * - tme_seq
-     - 3,790
-     - 525
+     - 3,818
+     - 526
      - 668
      - 0
      - 0
    * - tme_mvp
-     - 76,110
-     - 13,486
+     - 75,058
+     - 13,417
      - 16,812
      - 10
      - 81,920
    * - tme_fme
-     - 287,348
-     - 61,455
-     - 37,100
+     - 280,770
+     - 60,975
+     - 37,842
      - 73
      - 598,016
    * - tme_out
-     - 9,459
-     - 1,485
+     - 9,447
+     - 1,488
      - 2,502
      - 0
      - 0
    * - top glue
-     - 5,116
-     - 743
+     - 5,134
+     - 744
      - 1,416
      - 0
      - 0
    * - Total
-     - 590,572
-     - 170,188
-     - 102,243
+     - 582,838
+     - 169,565
+     - 102,985
      - 462
      - 2,159,488
+
 
 .. list-table:: Large build by unit (``make synth-large``)
    :header-rows: 1
@@ -101,20 +102,20 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,082
-     - 4,098
+     - 23,147
+     - 4,114
      - 6,172
      - 1
      - 8,192
    * - tme_rd
-     - 24,530
-     - 4,108
+     - 24,758
+     - 4,117
      - 6,403
      - 2
      - 16,384
    * - tme_win
-     - 402,194
-     - 170,484
+     - 408,505
+     - 170,767
      - 21,144
      - 1,584
      - 2,802,688
@@ -131,45 +132,45 @@ counted together.
      - 0
      - 0
    * - tme_seq
-     - 7,717
-     - 1,057
+     - 7,836
+     - 1,069
      - 1,336
      - 0
      - 0
    * - tme_mvp
-     - 306,180
-     - 51,633
+     - 310,823
+     - 51,935
      - 72,098
      - 28
      - 229,376
    * - tme_fme
-     - 2,049,624
-     - 395,539
-     - 247,242
+     - 2,012,217
+     - 393,614
+     - 254,164
      - 434
      - 1,916,928
    * - tme_bi
-     - 141,912
-     - 24,912
+     - 142,409
+     - 24,956
      - 36,352
      - 8
      - 32,768
    * - tme_out
-     - 12,654
-     - 1,998
+     - 12,695
+     - 2,001
      - 3,295
      - 0
      - 0
    * - top glue
-     - 6,864
-     - 980
+     - 6,846
+     - 982
      - 1,826
      - 0
      - 0
    * - Total
-     - 3,311,755
-     - 779,248
-     - 449,202
+     - 3,286,234
+     - 777,996
+     - 456,124
      - 3,141
      - 6,849,024
 
@@ -185,22 +186,25 @@ estimated by fan-out.
      - Run
      - Measured by
    * - Small
-     - +141.6
-     - read engine (``tme_rd``)
-     - about 10 minutes, 1.8 GB
+     - +91.4
+     - interpolator's vertical pass in a refinement slot (``tme_fme``)
+     - 162 s of CPU time, 1.8 GB
      - ``make synth-small``
    * - Large
-     - -3.2
-     - ``u_satd.four_q`` in one refinement slot of ``tme_fme``
-     - 2,295 s of CPU time, 9.7 GB
+     - +18.7
+     - interpolator's vertical pass in a refinement slot (``tme_fme``)
+     - 1,059 s of CPU time, 11.0 GB
      - ``make synth-large``
 
-The large build's one failing endpoint is a 4x4 transform register of the
-SATD block, on a path from the interpolator's output through the transform's
-adders. Synthesis's own estimate of the layout meets the clock there with
-144 ps to spare. ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M
-cells), and its eight interpolators make up about half of it. Because of its
-peak memory, the large run must have no other large job beside it.
+Synthesis's own estimate of the layout, with the clock tree and the buffers
+that repair will add, meets the clock with 379 ps to spare in the small build
+and 330 ps in the large one. The SATD block of each refinement slot registers
+the 4-point transforms of the rows apart from those of the columns, because
+the residual, its clip and all four butterfly levels of a 4x4 transform did
+not fit in one cycle behind the interpolator's output in the large build.
+``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M cells), and its
+eight interpolators make up about half of it. Because of its peak memory, the
+large run must have no other large job beside it.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
@@ -211,7 +215,8 @@ missed the clock by about 640 ps.
 A unit can also be synthesized alone, with half the period on every port
 (``SYNTH_TOP``, and ``SYNTH_PARAMS=Cfg=tme_pkg::TmeCfgLarge`` for a unit of
 the large build). tme_seq and tme_out have no path from an input port straight
-to an output port.
+to an output port. In tme_fme the only such path left runs from ``abort_i`` to
+``tok_ready_o``, under the abort's split of the period in the SDC.
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -224,6 +229,14 @@ to an output port.
      - (not run alone)
      - +4.7
      - ``make synth-large SYNTH_TOP=tme_win``
+   * - tme_fme (``DESIGN_NAME=tme_fme`` selects its port budgets)
+     - +208.4
+     - (not run alone)
+     - ``make synth-small SYNTH_TOP=tme_fme``
+   * - tme_fme_slot, one refinement slot, at the SATD row register
+     - +443.7
+     - +430.6 (the slot's worst, +287.5, is in the interpolator)
+     - ``make synth-small SYNTH_TOP=tme_fme_slot``, and the same for large
    * - tme_seq
      - +269.8
      - +271.4

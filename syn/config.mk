@@ -67,9 +67,9 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_win.tcl
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
-# Hold repair aims 10 ps past zero, because the routed wires left an input path from rd_beat_i
-# 0.4 ps short of hold at BC
-export HOLD_SLACK_MARGIN = 10
+# Hold repair aims 20 ps past zero, because the routed wires left input paths from rd_beat_i
+# short of hold by 0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
@@ -98,7 +98,8 @@ endif
 ifeq ($(UNIT),tme_fme)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
-export CORE_UTILIZATION = 40
+# At 40% the router left 298 shorts on M6 in the channels between the column pairs
+export CORE_UTILIZATION = 35
 # Hold repair aims 10 ps past zero, because the routed wires of a layout with the current
 # placement left a patch RAM write address 15.1 ps short of hold at BC
 export HOLD_SLACK_MARGIN = 10
