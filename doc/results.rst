@@ -546,19 +546,19 @@ picture of two CTUs.
    * - ``gate_reset_small``
      - small
      - pass
-     - 15 seconds
+     - 4 seconds
    * - ``gate_basic_sizes_small`` (``top_basic_sizes`` against the model)
      - small
      - pass
-     - 4 minutes
+     - 222 seconds
    * - ``gate_reset_large``
      - large
      - pass
-     - 38 seconds
+     - 23 seconds
    * - ``gate_apb_first_cycle_large`` (``top_apb_first_cycle`` against the model)
      - large
      - pass
-     - 6 minutes
+     - 181 seconds
 
 Elaboration warnings
 --------------------
