@@ -368,10 +368,10 @@ its unit.
      - 0 / 0
      - yes
    * - tme_win
-     - 262,855
+     - 265,626
      - 0
-     - 209.0 / 683.2
-     - 13.2 / 3.9
+     - 211.6 / 669.5
+     - 10.6 / 4.8
      - 0 / 0
      - yes
    * - tme_mvp
@@ -382,11 +382,11 @@ its unit.
      - 0 / 0
      - no answer within 7,200 s
    * - tme_fme
-     - not extracted
-     - 126
-     - -538.9 (global route)
-     - 1.0 (global route)
-     - not extracted
+     - 946,765
+     - 0
+     - 0.7 / 403.1
+     - 35.0 / -20.5
+     - 2,029 / 10
      - not run
 
 All units but tme_bi are of the small build.
@@ -432,7 +432,7 @@ with their pin sides facing the cells.
        a pair stand back to back, the east one mirrored, with a channel of
        cells at least 40 um wide in front of every pin side and rows 4 um
        clear of the macros.
-     - core 393.6 um square at 40% utilization
+     - core 418.6 um square at 35% utilization
 
 Where macros are stacked in a column they keep a gap, 0.48 um in tme_win and
 0.96 um in tme_fme. A macro's lowest pin is only 0.048 um above its edge, and
@@ -452,9 +452,14 @@ columns stay.
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_hv and tme_mvp aim their hold repair 10 ps past zero before routing
-(``HOLD_SLACK_MARGIN``), because their routed wires took a few picoseconds of
-hold slack at BC from short paths that met hold before routing.
+tme_hv, tme_mvp and tme_fme aim their hold repair 10 ps past zero before
+routing and tme_win 20 ps (``HOLD_SLACK_MARGIN``), because their routed wires
+took a few picoseconds of hold slack from short paths that met hold before
+routing. In tme_win these are inputs from ``rd_beat_i``, which missed hold by
+0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps. The hold repair
+after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
+the flow's own hold repair after it has no buffers left to spend. tme_hv and
+tme_mvp were laid out before that script took the margin.
 
 .. list-table::
    :header-rows: 1
@@ -494,31 +499,27 @@ data ports, the refinement window data miss setup by about 440 ps, because they
 reach their ports from the ring RAMs through the select, the funnel shift and
 the edge padding with no register in between, and the clock tree of the tall
 die reaches the flops 207 ps to 566 ps after the edge. This is the reason for
-the 80/20 split of the window data. The layout takes 26 minutes at
-``PNR_JOBS=1`` on a busy machine, and ``make equiv UNIT=tme_win BUILD=small``
-proves the routed netlist equal to the RTL in under a minute.
+the 80/20 split of the window data. The layout adds 13,030 hold buffers after
+the clock tree and 1,071 after global routing, and ``make equiv UNIT=tme_win
+BUILD=small`` proves the routed netlist equal to the RTL in 17 seconds.
 
-tme_fme (``make pnr UNIT=tme_fme BUILD=small``) has no clean layout. The table
-gives the layout of the current RTL (288,580 cells) with 8 nm between the
-backs of a column pair. Its global routing overflows by 14,597 tracks, all
-within the tracks the router can still use. Hold repair adds 20,811 buffers
-after the clock tree and 5,959 after global routing. The router came down to 2
-violations, but its last round for nets near their timing limits left 126, all
-of them spacing on M1 to M3 between the blockages of the two columns of a
-pair. The placement now leaves 0.2 um between the backs, but a layout
-with it has not finished, so the table gives the router count and the slacks
-after global routing.
-
-The setup miss of tme_fme is on paths from ``ref_rd_gnt_i`` and
-``src_rd_gnt_i`` to the ``ref_next_*`` and ``src_next_*`` ports, 510 ps to
-555 ps short at WC before routing. The loader presents its next reads a cycle
-ahead and picks them with this cycle's grants, so these paths run through its
-logic from an input port to an output port, and with half the period on each
-side they get none of it. In the whole block they run from the grant
-registers of tme_win through the loader into the registered lookup of
-tme_win, and meet the clock (``make synth-small``). A unit layout of tme_fme
-needs that loop split three ways in the SDC, with tme_win laid out again to
-match, or the grant taken into the next read a cycle later.
+tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 35 minutes
+and 6.3 GB) has no clean layout. The table gives this revision's RTL with the
+core at 35% utilization. It routes without a violation and meets setup, and
+the loader's next-read ports now start at registers (the worst path at WC runs
+from the loader's done bits to ``ref_next_y_o``). It misses hold at BC by
+20.5 ps at the write address pin of a patch RAM macro, and it leaves 2,029
+maximum-slew and 10 maximum-capacitance violations. Design-rule repair after
+global routing already leaves 191 drivers over the slew limit. In a layout of
+the RTL before this revision's loader and SATD changes, which also routed
+cleanly and left 2,169 slew violations, we traced the violating nets. They are
+wires of 230 um to 460 um from small drivers, mostly from the loader's patch
+registers into the write data of the patch RAMs, from the interpolator's start
+select and from the patch RAMs' address registers, whose macros stand in the
+column pairs across the core. At 40% utilization this revision's RTL left 524
+router violations (298 of them shorts on M6 in the channels between column
+pairs) and unrouted nets. The routed netlist was not checked for equivalence,
+because the layout fails its limits.
 
 Gate-level tests
 ----------------
