@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Equivalence of a unit's routed netlist to its RTL: BUILD UNIT NETLIST OUT_DIR [NAME=VALUE..]
-# EQUIV_BUDGET (seconds, 3000) and EQUIV_THREADS (1) size the search
+# EQUIV_BUDGET (seconds, 3000) and EQUIV_THREADS (1) size the search. EQUIV_UNSET_REGISTERS names
+# the checker's unset_registers setting, such as chosen_after_reset, and is left out of the job
+# when empty, so the checker's default (fixed) holds.
 set -euo pipefail
 build=$1 unit=$2 netlist=$3 out=$4
 shift 4
@@ -36,5 +38,8 @@ threads: ${EQUIV_THREADS:-1}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+if [[ -n ${EQUIV_UNSET_REGISTERS:-} ]]; then
+  echo "unset_registers: $EQUIV_UNSET_REGISTERS" >> "$out/job.yaml"
+fi
 cd "$(realpath "$out")"
 eqcheck --config job.yaml
