@@ -375,12 +375,12 @@ its unit.
      - 0 / 0
      - yes
    * - tme_mvp
-     - 243,528
+     - 241,327
      - 0
-     - 89.7 / 731.1
-     - 9.1 / 3.1
+     - 112.5 / 712.8
+     - 33.9 / 8.8
      - 0 / 0
-     - no answer within 7,200 s
+     - no answer
    * - tme_fme
      - 946,765
      - 0
@@ -473,8 +473,8 @@ tme_mvp were laid out before that script took the margin.
      - 20 to 34 minutes at ``PNR_JOBS=2``
      - proved in 91 s to 146 s, 1.5 GB
    * - tme_mvp
-     - 17,369 + 1,161
-     - about 15 minutes at ``PNR_JOBS=2``
+     - 17,055 + 1,065
+     - about 5 minutes at ``PNR_JOBS=2``
      - no answer (see below)
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
@@ -486,12 +486,18 @@ adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
 all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
 on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
 The equivalence check of tme_mvp (``make equiv UNIT=tme_mvp BUILD=small``)
-found no difference but gave no answer within its budget of 3,000 s, with a
-peak of 4.7 GB. With two threads and 7,200 s (``EQUIV_BUDGET=7200
-EQUIV_THREADS=2``) it gave up after 5,939 s, having found no relation between
-the registers of the two netlists. Its report names the trackers' data
-registers, which no reset sets. The routed netlist of tme_mvp is therefore not
-proven equal to its RTL.
+finds no difference but gives no answer. With two threads, a budget of
+7,200 s and the trackers' data registers, which no reset sets, taken as
+chosen after reset (``EQUIV_BUDGET=7200 EQUIV_THREADS=2
+EQUIV_UNSET_REGISTERS=chosen_after_reset``, see ``tools/README.rst``), it
+stopped after 5,155 s and 4.3 GB without finding a relation between the
+registers of the two netlists. The same check of the synthesized module before
+layout ends the same way, so the hold buffers are not the cause. Synthesis
+merged, removed or fixed 520 of the unit's registers (constant low bits of
+the costs, sign bits, bits that nothing reads), and the checker would need
+invariants that it did not find. The routed netlist keeps no hierarchy below
+tme_mvp, so the check cannot be cut into the trackers and the rest. The routed
+netlist of tme_mvp is therefore not proven equal to its RTL.
 
 The worst setup path of tme_win at WC is a read request address
 (``make pnr UNIT=tme_win BUILD=small``). With half the period on the window
