@@ -624,12 +624,12 @@ that is not hit fails the run.
      - Large
      - Target
    * - RTL lines
-     - 98.7%
-     - 99.3%
+     - 98.7% (4,181 of 4,235)
+     - 99.4% (4,560 of 4,589)
      - 90%
    * - RTL branch points
-     - 96.6% (9,332 of 9,664)
-     - 98.1%
+     - 96.6% (9,391 of 9,723)
+     - 98.1% (11,205 of 11,421)
      - 90%
    * - Cover points hit
      - 24 of 24
@@ -758,10 +758,11 @@ test`` fails after 1,800 s and a proof after 900 s of wall time. It therefore
 gets the cores mostly after the tests have ended and is the last lane to
 finish.
 
-On a clean clone with an empty HOME, on an idle machine of eight cores, the
-run took 1,643 s (27 minutes) of wall time and 12,804 s of CPU time, with
-every target passing. The requirements aim at half an hour for CI. We aim at
-about 20 minutes to leave margin for a slower machine, which this run misses.
+On a clean clone with an empty HOME, on a machine of eight cores with one
+layout beside it at the lowest priority, the run took 1,192 s (20 minutes) of
+wall time and 8,481 s of CPU time, with every target passing. The requirements
+aim at half an hour for CI, and we aim at about 20 minutes to leave margin for
+a slower machine.
 
 .. list-table:: Targets of ``.ci/run``
    :header-rows: 1
@@ -770,23 +771,23 @@ about 20 minutes to leave margin for a slower machine, which this run misses.
      - Wall time
      - CPU time
    * - ``make lint``
-     - 80 s
-     - 66 s
+     - 78 s
+     - 55 s
    * - ``make elab``
-     - 5 s
-     - 4 s
+     - 3 s
+     - 3 s
    * - ``make test``
-     - 833 s
-     - 5,427 s
+     - 660 s
+     - 3,891 s
    * - ``make coverage``
-     - 1,638 s
-     - 5,778 s
+     - 1,176 s
+     - 3,382 s
    * - ``make formal``
-     - 405 s
-     - 1,109 s
+     - 400 s
+     - 897 s
    * - ``make mutants MUTANTS=ci``
-     - 264 s
-     - 413 s
+     - 209 s
+     - 237 s
 
 The simulator runs each test on one thread, and the long runs marked
 ``+long``, which start first, on two. Its default thread counts spent up to
