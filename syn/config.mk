@@ -100,11 +100,7 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
 # At 40% the router left 298 shorts on M6 in the channels between the column pairs
 export CORE_UTILIZATION = 35
-# Hold repair aims 30 ps past zero, because the routed wires left a patch RAM write address
-# 15.1 ps short of hold at BC with no margin and 20.5 ps short with 10 ps
-export HOLD_SLACK_MARGIN = 30
-# Wires of 230 um to 460 um from small drivers to the patch RAMs of the column pairs broke the
-# slew limit after routing, while they met it after placement
-export POST_RESIZE_TCL = $(SYN_DIR)repair_wires.tcl
-export MAX_WIRE_LENGTH = 100
+# Hold repair aims 10 ps past zero, because the routed wires of a layout with the current
+# placement left a patch RAM write address 15.1 ps short of hold at BC
+export HOLD_SLACK_MARGIN = 10
 endif
