@@ -524,8 +524,10 @@ registers into the write data of the patch RAMs, from the interpolator's start
 select and from the patch RAMs' address registers, whose macros stand in the
 column pairs across the core. At 40% utilization this revision's RTL left 524
 router violations (298 of them shorts on M6 in the channels between column
-pairs) and unrouted nets. The routed netlist was not checked for equivalence,
-because the layout fails its limits.
+pairs) and unrouted nets. Buffering every wire over 100 um after placement
+(3,125 buffers) made the channels worse, with 393 router violations, so it is
+not used. The routed netlist was not checked for equivalence, because the
+layout fails its limits.
 
 Gate-level tests
 ----------------
