@@ -660,7 +660,7 @@ merged data lost 13 branch points without them, so none left the list.
 Proofs
 ------
 
-``make formal`` runs the eleven proofs below, 22 tasks in all, each with a wall
+``make formal`` runs the eleven proofs below, 23 tasks in all, each with a wall
 limit of 900 s, and every task passes. The
 proofs of the job queue, the output stage, the ring slots and the sequencer
 keep their properties in checker modules. The prover reads each checker around
