@@ -55,7 +55,14 @@ set_reset_inputs rst_ni
 # and costs well under 1% of area.
 set_layout_estimate -figures {aim 0.85}
 read_sdc $sdc
-synthesize
+
+# SYNTH_STAGES keeps the inner stages for the equivalence check. They do not change the netlist.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file mkdir $::env(SYNTH_STAGES)
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/netlist.v
 report_results > $out_dir/results.txt
