@@ -2,7 +2,8 @@
 # Equivalence of a unit's routed netlist to its RTL: BUILD UNIT NETLIST OUT_DIR [NAME=VALUE..]
 # EQUIV_BUDGET (seconds, 3000) and EQUIV_THREADS (1) size the search. EQUIV_UNSET_REGISTERS names
 # the checker's unset_registers setting, such as chosen_after_reset, and is left out of the job
-# when empty, so the checker's default (fixed) holds.
+# when empty, so the checker's default (fixed) holds. EQUIV_STAGES names the folder of stages
+# that synthesis of the unit alone wrote (SYNTH_STAGES), which the job then takes as hints.
 set -euo pipefail
 build=$1 unit=$2 netlist=$3 out=$4
 shift 4
@@ -20,6 +21,14 @@ for param in "$@"; do params+=(-G "$param"); done
 gatesyn ref --top "$unit" $(printf -- '--blackbox %s ' $macros) "${params[@]}" \
   --findings "$out/in/findings.txt" -o "$out/in/ref.v" $sources
 cp "$netlist" "$out/in/net.v"
+
+# Stages are copied, not linked, since the checker refuses a path through a symbolic link
+if [[ -n ${EQUIV_STAGES:-} ]]; then
+  awk -v unit="$unit" '$1 == "stage" && $4 != unit { bad = 1 } END { exit bad }' \
+    "$EQUIV_STAGES/ladder.txt" || { echo "$EQUIV_STAGES: stages of a top other than $unit" >&2; exit 1; }
+  cp -r "$EQUIV_STAGES" "$out/in/stages"
+fi
+
 cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -40,6 +49,9 @@ log_file: 'eqcheck.log'
 JOB
 if [[ -n ${EQUIV_UNSET_REGISTERS:-} ]]; then
   echo "unset_registers: $EQUIV_UNSET_REGISTERS" >> "$out/job.yaml"
+fi
+if [[ -n ${EQUIV_STAGES:-} ]]; then
+  echo "hints: ['in/stages']" >> "$out/job.yaml"
 fi
 cd "$(realpath "$out")"
 eqcheck --config job.yaml
