@@ -27,6 +27,16 @@ if [[ -n ${EQUIV_STAGES:-} ]]; then
   awk -v unit="$unit" '$1 == "stage" && $4 != unit { bad = 1 } END { exit bad }' \
     "$EQUIV_STAGES/ladder.txt" || { echo "$EQUIV_STAGES: stages of a top other than $unit" >&2; exit 1; }
   cp -r "$EQUIV_STAGES" "$out/in/stages"
+
+  # The stages name the macros without defining them, and the checker leaves out a ladder with
+  # an undefined module, so each stage gets the macros' black boxes of the reference.
+  for stage in $(awk '$1 == "stage" { print $3 }' "$out/in/stages/ladder.txt"); do
+    if [[ $stage == *.gz ]]; then
+      gzip -c "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+    else
+      cat "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+    fi
+  done
 fi
 
 cat > "$out/job.yaml" <<JOB
