@@ -265,6 +265,14 @@ the design name selects its port budgets, and laid out with ``BUILD=large``::
    DESIGN_NAME=tme_bi make synth-large SYNTH_TOP=tme_bi SYNTH_PARAMS=Cfg=tme_pkg::TmeCfgLarge
    make pnr UNIT=tme_bi BUILD=large
 
+tme_mvp is synthesized alone in the same way, with the inner stages of
+synthesis kept for the equivalence checker, which takes them as hints
+(``tools/README.rst`` gives the commands). Synthesis merges, removes or fixes
+about 520 of its registers (constant low bits of the costs, sign bits, bits
+that nothing reads), and without the hints the checker found no relation
+between the registers of the routed netlist and the RTL within 7,200 s. The
+stages of the whole block cannot serve a unit's check.
+
 Port budgets
 ~~~~~~~~~~~~
 
@@ -375,12 +383,12 @@ its unit.
      - 0 / 0
      - yes
    * - tme_mvp
-     - 241,327
+     - 242,626
      - 0
-     - 112.5 / 712.8
-     - 33.9 / 8.8
+     - 291.3 / 728.7
+     - 36.2 / 4.6
      - 0 / 0
-     - no answer
+     - yes
    * - tme_fme
      - 946,765
      - 0
@@ -458,8 +466,8 @@ took a few picoseconds of hold slack from short paths that met hold before
 routing. In tme_win these are inputs from ``rd_beat_i``, which missed hold by
 0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps. The hold repair
 after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
-the flow's own hold repair after it has no buffers left to spend. tme_hv and
-tme_mvp were laid out before that script took the margin.
+the flow's own hold repair after it has no buffers left to spend. tme_hv was
+laid out before that script took the margin.
 
 .. list-table::
    :header-rows: 1
@@ -473,9 +481,9 @@ tme_mvp were laid out before that script took the margin.
      - 20 to 34 minutes at ``PNR_JOBS=2``
      - proved in 91 s to 146 s, 1.5 GB
    * - tme_mvp
-     - 17,055 + 1,065
-     - about 5 minutes at ``PNR_JOBS=2``
-     - no answer (see below)
+     - 17,329 + 954
+     - about 2.5 minutes at ``PNR_JOBS=3``
+     - proved in 46 s, 2.1 GB, with the stages of its own synthesis
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
 buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
@@ -485,20 +493,6 @@ the trackers (``u_track``). Such a loop has no skew, but its hold check still
 adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
 all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
 on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
-The equivalence check of tme_mvp (``make equiv UNIT=tme_mvp BUILD=small``)
-finds no difference but gives no answer. With two threads, a budget of
-7,200 s and the trackers' data registers, which no reset sets, taken as
-chosen after reset (``EQUIV_BUDGET=7200 EQUIV_THREADS=2
-EQUIV_UNSET_REGISTERS=chosen_after_reset``, see ``tools/README.rst``), it
-stopped after 5,155 s and 4.3 GB without finding a relation between the
-registers of the two netlists. The same check of the synthesized module before
-layout ends the same way, so the hold buffers are not the cause. Synthesis
-merged, removed or fixed 520 of the unit's registers (constant low bits of
-the costs, sign bits, bits that nothing reads), and the checker would need
-invariants that it did not find. The routed netlist keeps no hierarchy below
-tme_mvp, so the check cannot be cut into the trackers and the rest. The routed
-netlist of tme_mvp is therefore not proven equal to its RTL.
-
 The worst setup path of tme_win at WC is a read request address
 (``make pnr UNIT=tme_win BUILD=small``). With half the period on the window
 data ports, the refinement window data miss setup by about 440 ps, because they
@@ -516,13 +510,16 @@ the loader's next-read ports now start at registers (the worst path at WC runs
 from the loader's done bits to ``ref_next_y_o``). It misses hold at BC by
 20.5 ps at the write address pin of a patch RAM macro, and it leaves 2,029
 maximum-slew and 10 maximum-capacitance violations. Design-rule repair after
-global routing already leaves 191 drivers over the slew limit. In a layout of
-the RTL before this revision's loader and SATD changes, which also routed
-cleanly and left 2,169 slew violations, we traced the violating nets. They are
-wires of 230 um to 460 um from small drivers, mostly from the loader's patch
-registers into the write data of the patch RAMs, from the interpolator's start
-select and from the patch RAMs' address registers, whose macros stand in the
-column pairs across the core. At 40% utilization this revision's RTL left 524
+global routing already leaves 191 drivers over the slew limit. We traced a
+sample of the violating pins back to their registers. Most lie in the buffer
+trees of a few registers of high fanout that reach across the column pairs:
+the interpolator's start select (``start_x_hh_q``), which picks the window of
+every sample, and the write address and read row registers of the patch RAM
+pieces. A layout of the RTL before this revision's loader and SATD changes,
+which also routed cleanly and left 2,169 slew violations, showed wires of
+230 um to 460 um from small drivers on the same kinds of nets and on the
+loader's patch registers into the write data of the patch RAMs. Copies of
+these registers near the macros they drive would need a change of the RTL. At 40% utilization this revision's RTL left 524
 router violations (298 of them shorts on M6 in the channels between column
 pairs) and unrouted nets. Buffering every wire over 100 um after placement
 (3,125 buffers) made the channels worse, with 393 router violations, so it is
