@@ -76,7 +76,7 @@ module tme_hv
 
   assign last_col   = coord_t'(job_i.width) - 1'b1;
   assign last_row   = coord_t'(job_i.height) - 1'b1;
-  assign last_strip = job_i.ctu_cols - 1'b1;
+  assign last_strip = 7'(job_i.ctu_cols - 1'b1);
 
   // Beat intake and stores
   logic src_valid;
@@ -98,7 +98,7 @@ module tme_hv
   ) u_intake (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .width_i     (job_i.width),
+      .width_i     (13'(job_i.width)),
       .bit10_i     (job_i.bit10),
       .beat_valid_i(beat_valid_i),
       .beat_i      (beat_i),
@@ -140,7 +140,7 @@ module tme_hv
       .rst_ni         (rst_ni),
       .job_start_i    (job_start_i),
       .abort_i        (abort_i),
-      .ctu_cols_i     (job_i.ctu_cols),
+      .ctu_cols_i     (7'(job_i.ctu_cols)),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),
@@ -296,8 +296,8 @@ module tme_hv
       .find_ready_o    (find_ready),
       .find_buffer_o   (find_buffer),
       .release_i       (release_ctu),
-      .release_ctu_x_i (cmd_i.ctu_x),
-      .release_ctu_y_i (cmd_i.ctu_y),
+      .release_ctu_x_i (6'(cmd_i.ctu_x)),
+      .release_ctu_y_i (6'(cmd_i.ctu_y)),
       .load_valid_i    (addr_valid && addr.load && !job_start_i && !abort_i),
       .load_buffer_i   (addr.load_buffer),
       .load_decimated_i(addr.decimate),

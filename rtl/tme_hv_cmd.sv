@@ -112,7 +112,7 @@ module tme_hv_cmd
       tr_first = '0;
       tr_count = (ctu_cols_i > 7'(Side)) ? 3'(Side + 1) : 3'(ctu_cols_i);
     end else begin
-      tr_first = cmd_i.ctu_x + 6'(Side);
+      tr_first = 6'(cmd_i.ctu_x) + 6'(Side);
       tr_count = (7'(cmd_i.ctu_x) + 7'(Side) < ctu_cols_i) ? 3'd1 : 3'd0;
     end
   end
@@ -137,8 +137,8 @@ module tme_hv_cmd
   end
 
   // Micro-op issue_o
-  assign find_ctu_x_o = (state_q == StIdle) ? cmd_i.ctu_x : ctu_x_q;
-  assign find_ctu_y_o = (state_q == StIdle) ? cmd_i.ctu_y : ctu_y_q;
+  assign find_ctu_x_o = (state_q == StIdle) ? 6'(cmd_i.ctu_x) : ctu_x_q;
+  assign find_ctu_y_o = (state_q == StIdle) ? 6'(cmd_i.ctu_y) : ctu_y_q;
 
   always_comb begin
     issue_o = '0;
@@ -161,7 +161,7 @@ module tme_hv_cmd
               issue_o.decimate = cmd_decimate;
               issue_o.x = cmd_origin_x;
               issue_o.y = cmd_origin_y;
-              issue_o.ctu_y = cmd_i.ctu_y;
+              issue_o.ctu_y = 6'(cmd_i.ctu_y);
               issue_o.tag = cmd_i.tag;
               issue_o.load = 1'b1;
               issue_o.load_buffer = find_buffer_i;
@@ -283,8 +283,8 @@ module tme_hv_cmd
                 reload_y_q <= cmd_origin_y + (cmd_decimate ? coord_t'(2) : coord_t'(1));
                 decimate_q <= cmd_decimate;
                 unit_q <= cmd_i.tag.unit;
-                ctu_x_q <= cmd_i.ctu_x;
-                ctu_y_q <= cmd_i.ctu_y;
+                ctu_x_q <= 6'(cmd_i.ctu_x);
+                ctu_y_q <= 6'(cmd_i.ctu_y);
                 buffer_q <= find_buffer_i;
                 eval_q <= cmd_i.eval;
                 tag_q <= cmd_i.tag;
@@ -300,8 +300,8 @@ module tme_hv_cmd
                 end
               end
               ArrTranspose: begin
-                ctu_x_q <= cmd_i.ctu_x;
-                ctu_y_q <= cmd_i.ctu_y;
+                ctu_x_q <= 6'(cmd_i.ctu_x);
+                ctu_y_q <= 6'(cmd_i.ctu_y);
                 if (tr_count != '0) begin
                   state_q <= StTranspose;
                   tr_strip_q <= tr_first;
@@ -376,20 +376,20 @@ module tme_hv_cmd
   end
 
   assign release_o = accept && cmd_i.op == ArrRelease;
-  assign v_alloc_ctu_y_o = cmd_ready_o ? cmd_i.ctu_y : ctu_y_q;
+  assign v_alloc_ctu_y_o = cmd_ready_o ? 6'(cmd_i.ctu_y) : ctu_y_q;
 
   // Checks
   a_eval_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && cmd_i.op == ArrShift && cmd_i.eval |->
                    shift_x == cmd_origin_x && shift_y == cmd_origin_y &&
-                   cmd_i.tag.unit == unit_q && cmd_i.ctu_x == ctu_x_q && cmd_i.ctu_y == ctu_y_q)
+                   cmd_i.tag.unit == unit_q && cmd_i.ctu_x == 7'(ctu_x_q) && cmd_i.ctu_y == 7'(ctu_y_q))
   else $error("tme_hv lane %0d: evaluated shift ends away from its candidate", Lane);
 
   a_shift_after_reload :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && cmd_i.op == ArrShift |-> cmd_i.ctu_x == ctu_x_q &&
-                   cmd_i.ctu_y == ctu_y_q)
+                   accept && cmd_i.op == ArrShift |-> cmd_i.ctu_x == 7'(ctu_x_q) &&
+                   cmd_i.ctu_y == 7'(ctu_y_q))
   else $error("tme_hv lane %0d: shift of a CTU that was not reloaded", Lane);
 
   a_cmd_stable :

@@ -129,8 +129,8 @@ module tme_hv_intake
       src_buffer_q <= beat_q.slot[0];
       src_row_number_q <= beat_q.row[5:0];
       src_last_q <= beat_q.last;
-      src_ctu_x_q <= beat_q.ctu_x;
-      src_ctu_y_q <= beat_q.ctu_y;
+      src_ctu_x_q <= 6'(beat_q.ctu_x);
+      src_ctu_y_q <= 6'(beat_q.ctu_y);
       src_full_q <= src_merged;
       src_cols_q <= (cols_left > 13'(CtuSize)) ? 7'(CtuSize) : cols_left[6:0];
     end
@@ -163,8 +163,8 @@ module tme_hv_intake
     if (strip_beat && beat_q.row_end) begin
       h_slot_o  <= beat_q.slot[SlotBits-1:0];
       h_row_o   <= h_row;
-      h_strip_o <= beat_q.strip;
-      h_ctu_y_o <= beat_q.ctu_y;
+      h_strip_o <= 6'(beat_q.strip);
+      h_ctu_y_o <= 6'(beat_q.ctu_y);
       h_data_o  <= strip_merged;
     end
   end

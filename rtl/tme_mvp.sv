@@ -93,8 +93,8 @@ module tme_mvp
   // Job-wide state
   logic [   CountBits-1:0]                 started_q;
   logic [   CountBits-1:0]                 lines_done_q;
-  logic [MaxBlockCols-1:0]                 line_valid_q;
-  logic [             1:0][MaxCtuCols-1:0] marked_q;
+  logic [MaxTileBlockCols-1:0]                 line_valid_q;
+  logic [             1:0][MaxTileCtuCols-1:0] marked_q;
   logic [   CountBits-1:0]                 marks_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,7 +112,7 @@ module tme_mvp
       if (line_done_i) lines_done_q <= lines_done_q + 1'b1;
       if (line_valid_i) line_valid_q[line_i.block_col[7:0]] <= line_i.valid[Lane];
       if (mark_valid_i) begin
-        marked_q[mark_i.ctu_y[0]][mark_i.ctu_x] <= mark_i.marked;
+        marked_q[mark_i.ctu_y[0]][6'(mark_i.ctu_x)] <= mark_i.marked;
         marks_seen_q <= marks_seen_q + 1'b1;
       end
     end
@@ -124,7 +124,7 @@ module tme_mvp
   logic [LineEntryBits-1:0] line_rd_data;
 
   tme_ram_1r1w #(
-      .Depth(MaxBlockCols),
+      .Depth(MaxTileBlockCols),
       .Width(LineEntryBits)
   ) u_line (
       .clk_i    (clk_i),
@@ -181,9 +181,9 @@ module tme_mvp
 
   assign temporal_padded = (UnitCodes * $bits(temporal_t))'(fetch_i.temporal);
 
-  assign ctu_x = fetch_i.token.ctu_x;
-  assign ctu_y = fetch_i.token.ctu_y;
-  assign right_exists = 7'(ctu_x) + 7'd1 < job_i.ctu_cols;
+  assign ctu_x = 6'(fetch_i.token.ctu_x);
+  assign ctu_y = 6'(fetch_i.token.ctu_y);
+  assign right_exists = 8'(ctu_x) + 8'd1 < job_i.ctu_cols;
 
   // Search of (x, y) waits for the line-buffer writes of (x, y-1) and (x+1, y-1)
   always_comb begin

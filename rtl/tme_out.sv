@@ -219,10 +219,10 @@ module tme_out
       logic [9:0] room_y;
       logic [8:0] cols_left;
       logic [7:0] rows_left;
-      room_x = job_i.width[12:3] - {1'b0, tok_i.ctu_x, 3'b000};
-      room_y = job_i.height[12:3] - {1'b0, tok_i.ctu_y, 3'b000};
-      cols_left = job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00};
-      rows_left = job_i.block_rows - {tok_i.ctu_y, 2'b00};
+      room_x = job_i.width[12:3] - {tok_i.ctu_x, 3'b000};
+      room_y = job_i.height[12:3] - {tok_i.ctu_y, 3'b000};
+      cols_left = 9'(job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00});
+      rows_left = 8'(job_i.block_rows - {tok_i.ctu_y, 2'b00});
       tok_q <= tok_i;
       info_q <= info_i;
       room_x_q <= (room_x > 10'd8) ? 4'd8 : room_x[3:0];
@@ -418,7 +418,7 @@ module tme_out
       end else if (line_busy_q) begin
         line_valid_o <= 1'b1;
         line_o <= '0;
-        line_o.block_col <= {1'b0, tok_q.ctu_x, line_index_q};
+        line_o.block_col <= {tok_q.ctu_x, line_index_q};
         for (int lane = 0; lane < Lanes; lane++) begin
           line_o.valid[lane] <= lane_valid[lane];
           if (lane_valid[lane]) begin
@@ -481,7 +481,7 @@ module tme_out
 
   a_line_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   line_valid_o |-> line_o.block_col < job_i.block_cols)
+                   line_valid_o |-> {1'b0, line_o.block_col} < job_i.block_cols)
   else $error("tme_out: line update right of the picture");
 
   a_job_end_once :

@@ -6,11 +6,31 @@ package tme_pkg;
   localparam int unsigned StripCols = 64;
   localparam int unsigned QuarterSize = 32;
   localparam int unsigned NumUnits = 5;
-  localparam int unsigned MaxWidth = 4096;
-  localparam int unsigned MaxHeight = 2176;
+  localparam int unsigned BlockSize = 16;
+
+  // Picture limits
+  localparam int unsigned MaxWidth = 8192;
+  localparam int unsigned MaxHeight = 4352;
   localparam int unsigned MaxCtuCols = MaxWidth / CtuSize;
   localparam int unsigned MaxCtuRows = MaxHeight / CtuSize;
-  localparam int unsigned MaxBlockCols = MaxWidth / 16;
+  localparam int unsigned MaxBlockCols = MaxWidth / BlockSize;
+  localparam int unsigned MaxBlockRows = MaxHeight / BlockSize;
+
+  // Tile limits, which size the line buffer and the per-row state
+  localparam int unsigned MaxTileWidth = 4096;
+  localparam int unsigned MaxTileCtuCols = MaxTileWidth / CtuSize;
+  localparam int unsigned MaxTileBlockCols = MaxTileWidth / BlockSize;
+
+  // Field widths of sizes, counts and CTU positions
+  localparam int unsigned WidthBits = $clog2(MaxWidth + 1);
+  localparam int unsigned HeightBits = $clog2(MaxHeight + 1);
+  localparam int unsigned CtuColBits = $clog2(MaxCtuCols);
+  localparam int unsigned CtuRowBits = $clog2(MaxCtuRows);
+  localparam int unsigned CtuColCountBits = $clog2(MaxCtuCols + 1);
+  localparam int unsigned CtuRowCountBits = $clog2(MaxCtuRows + 1);
+  localparam int unsigned BlockColCountBits = $clog2(MaxBlockCols + 1);
+  localparam int unsigned BlockRowCountBits = $clog2(MaxBlockRows + 1);
+  localparam int unsigned CtuCountBits = $clog2(MaxCtuCols * MaxCtuRows + 1);
   localparam int unsigned FmeMarginLeft = 3;
   localparam int unsigned FmeMarginRight = 4;
   localparam int unsigned TruncBits = 5;
@@ -131,6 +151,29 @@ package tme_pkg;
     DrainBound: 16384
   };
 
+  // Tile build: the large build with rings that take a tile-row change without a wait
+  localparam tme_cfg_t TmeCfgTile = '{
+    SampleBits: 10,
+    Lanes: 2,
+    RangeX: 128,
+    RangeY: 64,
+    Amp: 1'b1,
+    Bi: 1'b1,
+    PusPerQuarter: 81,
+    PusPerD: 13,
+    PusPerLane: 337,
+    AxiDataBits: 256,
+    RdOutstanding: 64,
+    SadDim: 32,
+    SadPasses: 1,
+    FmeRate: 256,
+    FullSlots: 11,
+    HSlots: 8,
+    VSlots: 5,
+    RecordBeats: 762,
+    DrainBound: 16384
+  };
+
   // Strip heights of the rings
   function automatic int unsigned h_rows(tme_cfg_t cfg);
     return CtuSize + 2 * cfg.RangeY;
@@ -185,11 +228,12 @@ package tme_pkg;
 
   typedef step_t [StepsPerProgram-1:0] program_t;
 
-  // Job descriptor after validation
+  // Job descriptor after validation. The tile fields keep the values written to JOB_TILE, and
+  // tile_cols, tile_last_col and tile_ctus resolve a count of 0 to the picture's last column.
   typedef struct packed {
     logic [TagBits-1:0]           tag;
-    logic [12:0]                  width;
-    logic [12:0]                  height;
+    logic [WidthBits-1:0]         width;
+    logic [HeightBits-1:0]        height;
     logic                         bit10;
     logic [1:0]                   num_refs;
     logic                         temporal;
@@ -213,10 +257,15 @@ package tme_pkg;
     logic [AxiAddrBits-1:0]       fout_base;
     logic [AxiAddrBits-1:0]       fout_stride;
     logic [1:0][15:0]             tscale;
-    logic [6:0]                   ctu_cols;
-    logic [5:0]                   ctu_rows;
-    logic [8:0]                   block_cols;
-    logic [7:0]                   block_rows;
+    logic [CtuColBits-1:0]        tile_first_col;
+    logic [7:0]                   tile_col_count;
+    logic [CtuColCountBits-1:0]   ctu_cols;
+    logic [CtuRowCountBits-1:0]   ctu_rows;
+    logic [BlockColCountBits-1:0] block_cols;
+    logic [BlockRowCountBits-1:0] block_rows;
+    logic [CtuColCountBits-1:0]   tile_cols;
+    logic [CtuColBits-1:0]        tile_last_col;
+    logic [CtuCountBits-1:0]      tile_ctus;
   } job_t;
 
   // Reject reason codes
@@ -231,7 +280,10 @@ package tme_pkg;
     RejBudget = 4'd7,
     RejProgram = 4'd8,
     RejFeature = 4'd9,
-    RejMetric = 4'd10
+    RejMetric = 4'd10,
+    RejTileEmpty = 4'd11,
+    RejTilePast = 4'd12,
+    RejTileWide = 4'd13
   } reject_e;
 
   // Deciding metric of refinement and bi-prediction, JOB_FME[1:0]
@@ -259,13 +311,13 @@ package tme_pkg;
 
   // CTU token passed between pipeline stages
   typedef struct packed {
-    logic [5:0] ctu_x;
-    logic [5:0] ctu_y;
-    logic       last_col;
-    logic       last_row;
-    logic       src_err;
-    logic       strip_err;
-    logic       field_err;
+    logic [CtuColBits-1:0] ctu_x;
+    logic [CtuRowBits-1:0] ctu_y;
+    logic                  last_col;
+    logic                  last_row;
+    logic                  src_err;
+    logic                  strip_err;
+    logic                  field_err;
   } ctu_token_t;
 
   // Tag of one candidate through the array, SAD tree and trackers
@@ -291,13 +343,13 @@ package tme_pkg;
   } arr_dir_e;
 
   typedef struct packed {
-    arr_op_e    op;
-    arr_dir_e   dir;
-    logic       two;
-    logic       eval;
-    logic [5:0] ctu_x;
-    logic [5:0] ctu_y;
-    cand_tag_t  tag;
+    arr_op_e               op;
+    arr_dir_e              dir;
+    logic                  two;
+    logic                  eval;
+    logic [CtuColBits-1:0] ctu_x;
+    logic [CtuRowBits-1:0] ctu_y;
+    cand_tag_t             tag;
   } arr_cmd_t;
 
   // Read engine streams, indexed by ARID
@@ -426,12 +478,12 @@ package tme_pkg;
 
   // Settled mark of one CTU, issued in raster order
   typedef struct packed {
-    logic [5:0] ctu_x;
-    logic [5:0] ctu_y;
-    logic       marked;
-    logic       src_err;
-    logic       strip_err;
-    logic       field_err;
+    logic [CtuColBits-1:0] ctu_x;
+    logic [CtuRowBits-1:0] ctu_y;
+    logic                  marked;
+    logic                  src_err;
+    logic                  strip_err;
+    logic                  field_err;
   } mark_t;
 
   // Search result of one lane for one CTU, handed to the output stage
@@ -455,9 +507,9 @@ package tme_pkg;
   typedef struct packed {
     hv_kind_e                  kind;
     logic [2:0]                slot;
-    logic [5:0]                strip;
-    logic [5:0]                ctu_x;
-    logic [5:0]                ctu_y;
+    logic [CtuColBits-1:0]     strip;
+    logic [CtuColBits-1:0]     ctu_x;
+    logic [CtuRowBits-1:0]     ctu_y;
     logic [7:0]                row;
     logic [1:0]                beat;
     logic                      row_end;

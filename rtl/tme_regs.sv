@@ -100,7 +100,7 @@ module tme_regs
   function automatic logic [31:0] job_word(job_t job, logic [4:0] word_index);
     logic [31:0] value;
     case (word_index)
-      5'd0: value = {3'b0, job.height, 3'b0, job.width};
+      5'd0: value = {3'b0, job.height, 2'b0, job.width};
       5'd1:
       value = {
         job.tag,
@@ -141,7 +141,7 @@ module tme_regs
     next = job;
     case (word_index)
       5'd0: begin
-        next.width  = data[12:0];
+        next.width  = data[13:0];
         next.height = data[28:16];
       end
       5'd1: begin

@@ -14,14 +14,16 @@ module tme_regs_check
     output reject_e        reason_o
 );
 
-  localparam logic [12:0] MaxW = 13'(MaxWidth);
-  localparam logic [12:0] MaxH = 13'(MaxHeight);
+  localparam logic [WidthBits-1:0] MaxW = WidthBits'(MaxWidth);
+  localparam logic [WidthBits-1:0] MaxWholeW = WidthBits'(MaxTileWidth);
+  localparam logic [HeightBits-1:0] MaxH = HeightBits'(MaxHeight);
+  localparam logic [CtuColCountBits-1:0] MaxTileCols = CtuColCountBits'(MaxTileCtuCols);
   localparam logic [8:0] BuildRangeX = 9'(Cfg.RangeX);
   localparam logic [8:0] BuildRangeY = 9'(Cfg.RangeY);
   localparam logic [1:0] BuildLanes = 2'(Cfg.Lanes);
   localparam int unsigned AlignBits = 6;
 
-  localparam int unsigned LastReason = 32'(RejMetric);
+  localparam int unsigned LastReason = 32'(RejTileWide);
 
   // Reasons in code order, bit 0 unused
   logic [LastReason:0] fail_q;
@@ -32,8 +34,10 @@ module tme_regs_check
   logic [StepsPerProgram-1:0] step_bad;
   logic [StepsPerProgram-1:0] step_last;
   logic [1:0] ref_used;
-  logic [13:0] row_bytes;
-  logic [12:0] field_row_bytes;
+  logic [WidthBits:0] row_bytes;
+  logic [BlockColCountBits+3:0] field_row_bytes;
+  logic whole_tile;
+  logic [8:0] tile_end;
   logic [AxiAddrBits-1:0] align_or;
   logic stride_short;
 
@@ -59,9 +63,14 @@ module tme_regs_check
     end
     if (job_i.temporal && job_i.fin_stride < 32'(field_row_bytes)) stride_short = 1'b1;
 
+    // A picture wider than a tile needs a tile
+    whole_tile = job_i.tile_first_col == '0 && job_i.tile_col_count == '0;
+    tile_end = 9'(job_i.tile_first_col) + 9'(job_i.tile_col_count);
+
     fail = '0;
     fail[RejSize] = (job_i.width == '0) || (job_i.height == '0) || (job_i.width[2:0] != '0) ||
-        (job_i.height[2:0] != '0) || (job_i.width > MaxW) || (job_i.height > MaxH);
+        (job_i.height[2:0] != '0) || (job_i.width > MaxW) || (job_i.height > MaxH) ||
+        (whole_tile && job_i.width > MaxWholeW);
     fail[RejDepth] = job_i.bit10 && (Cfg.SampleBits == 8);
     fail[RejAlign] = align_or[AlignBits-1:0] != '0;
     fail[RejStride] = stride_short;
@@ -72,6 +81,9 @@ module tme_regs_check
     fail[RejFeature] = (job_i.amp && !Cfg.Amp) || (job_i.bi && !Cfg.Bi) ||
         (job_i.bi && job_i.num_refs < 2'd2);
     fail[RejMetric] = metric_i > MetricSad;
+    fail[RejTileEmpty] = {1'b0, job_i.tile_first_col} >= job_i.ctu_cols;
+    fail[RejTilePast] = job_i.tile_col_count != '0 && tile_end > 9'(job_i.ctu_cols);
+    fail[RejTileWide] = job_i.tile_cols > MaxTileCols;
   end
 
   // Fields that validation does not look at
@@ -79,7 +91,8 @@ module tme_regs_check
 
   always_comb begin
     unused_fields = ^{job_i.tag, job_i.program_index, job_i.refine, job_i.tscale, job_i.ctu_rows,
-                      job_i.block_rows, job_i.metric_sad, job_i.satd_clip};
+                      job_i.block_rows, job_i.metric_sad, job_i.satd_clip, job_i.tile_last_col,
+                      job_i.tile_ctus};
     for (int s = 0; s < StepsPerProgram; s++) begin
       unused_fields ^= ^{program_i[s].off_x, program_i[s].off_y, program_i[s].reserved_rate,
                          program_i[s].reserved_lo, program_i[s].reserved_hi};

@@ -64,14 +64,24 @@ module tme_regs_job
     job_t job;
   } queued_t;
 
-  // CTU and block counts of a job, ceil by add and shift
+  // CTU and block counts of a job, ceil by add and shift, and its tile resolved. A tile count
+  // of 0 runs through the picture's last column. The CTU count of a job is that of its tile.
   function automatic job_t job_derive(job_t job);
     job_t next;
+    logic [CtuColCountBits:0] tile_end;
     next = job;
-    next.ctu_cols = 7'(({1'b0, job.width} + 14'd63) >> 6);
-    next.ctu_rows = 6'(({1'b0, job.height} + 14'd63) >> 6);
-    next.block_cols = 9'(({1'b0, job.width} + 14'd15) >> 4);
-    next.block_rows = 8'(({1'b0, job.height} + 14'd15) >> 4);
+    next.ctu_cols = CtuColCountBits'(({1'b0, job.width} + 15'd63) >> 6);
+    next.ctu_rows = CtuRowCountBits'(({1'b0, job.height} + 14'd63) >> 6);
+    next.block_cols = BlockColCountBits'(({1'b0, job.width} + 15'd15) >> 4);
+    next.block_rows = BlockRowCountBits'(({1'b0, job.height} + 14'd15) >> 4);
+    if (job.tile_col_count == '0) begin
+      next.tile_cols = next.ctu_cols - CtuColCountBits'(job.tile_first_col);
+    end else begin
+      next.tile_cols = CtuColCountBits'(job.tile_col_count);
+    end
+    tile_end = (CtuColCountBits + 1)'(job.tile_first_col) + (CtuColCountBits + 1)'(next.tile_cols);
+    next.tile_last_col = CtuColBits'(tile_end - 1'b1);
+    next.tile_ctus = CtuCountBits'(next.tile_cols * next.ctu_rows);
     return next;
   endfunction
 

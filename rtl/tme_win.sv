@@ -145,9 +145,9 @@ module tme_win
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_start_i      (job_start_i),
-      .width_i          (job_i.width),
+      .width_i          (13'(job_i.width)),
       .bit10_i          (job_i.bit10),
-      .block_cols_i     (job_i.block_cols),
+      .block_cols_i     (9'(job_i.block_cols)),
       .alloc_i          (src_alloc),
       .alloc_buffer_i   (src_alloc_buffer_q),
       .alloc_ctu_x_i    (src_alloc_x),
@@ -268,7 +268,7 @@ module tme_win
       window_y_q <= '0;
     end else begin
       if (search_done_i) begin
-        if (7'(done_x_q) == job_i.ctu_cols - 1'b1) begin
+        if (8'(done_x_q) == job_i.ctu_cols - 1'b1) begin
           done_x_q <= '0;
           done_y_q <= done_y_q + 1'b1;
         end else begin
@@ -276,7 +276,7 @@ module tme_win
         end
       end
       if (window_done_i) begin
-        if (7'(window_x_q) == job_i.ctu_cols - 1'b1) begin
+        if (8'(window_x_q) == job_i.ctu_cols - 1'b1) begin
           window_x_q <= '0;
           window_y_q <= window_y_q + 1'b1;
         end else begin
@@ -319,11 +319,11 @@ module tme_win
         .job_start_i    (job_start_i),
         .stop_i         (stop),
         .enable_i       (lane_enabled[lane]),
-        .width_i        (job_i.width),
+        .width_i        (13'(job_i.width)),
         .height_i       (job_i.height),
         .bit10_i        (job_i.bit10),
-        .ctu_cols_i     (job_i.ctu_cols),
-        .ctu_rows_i     (job_i.ctu_rows),
+        .ctu_cols_i     (7'(job_i.ctu_cols)),
+        .ctu_rows_i     (6'(job_i.ctu_rows)),
         .base_i         (job_i.ref_base[lane]),
         .stride_i       (job_i.ref_stride[lane]),
         .req_valid_o    (rd_req_valid_o[Stream]),
@@ -374,8 +374,8 @@ module tme_win
   logic token_last_col;
   logic token_last_row;
 
-  assign token_last_col = 7'(token_x_q) == job_i.ctu_cols - 1'b1;
-  assign token_last_row = token_y_q == job_i.ctu_rows - 1'b1;
+  assign token_last_col = 8'(token_x_q) == job_i.ctu_cols - 1'b1;
+  assign token_last_row = 7'(token_y_q) == job_i.ctu_rows - 1'b1;
   assign token_ready = running_q && !abort_i && !tokens_done_q && !mark_pending_q &&
       !settle_q && !fetch_valid_o && buffer_ready[token_buffer_q] &&
       buffer_ctu_x[token_buffer_q] == token_x_q && buffer_ctu_y[token_buffer_q] == token_y_q &&
@@ -390,8 +390,8 @@ module tme_win
       fetch_valid_o <= 1'b0;
     end else if (token_ready) begin
       fetch_valid_o <= 1'b1;
-      fetch_o.token.ctu_x <= token_x_q;
-      fetch_o.token.ctu_y <= token_y_q;
+      fetch_o.token.ctu_x <= 7'(token_x_q);
+      fetch_o.token.ctu_y <= 7'(token_y_q);
       fetch_o.token.last_col <= token_last_col;
       fetch_o.token.last_row <= token_last_row;
       fetch_o.token.src_err <= buffer_src_err[token_buffer_q];
@@ -416,8 +416,8 @@ module tme_win
     end else begin
       mark_valid_o <= mark_ready && !job_start_i;
       if (mark_ready) begin
-        mark_o.ctu_x <= mark_x_q;
-        mark_o.ctu_y <= mark_y_q;
+        mark_o.ctu_x <= 7'(mark_x_q);
+        mark_o.ctu_y <= 7'(mark_y_q);
         mark_o.src_err <= buffer_src_err[mark_buffer_q];
         mark_o.strip_err <= |refine_err;
         mark_o.field_err <= buffer_field_err[mark_buffer_q];
@@ -459,8 +459,8 @@ module tme_win
     end else begin
       settle_q <= token_taken || mark_ready;
       if (token_taken) begin
-        mark_x_q <= fetch_o.token.ctu_x;
-        mark_y_q <= fetch_o.token.ctu_y;
+        mark_x_q <= 6'(fetch_o.token.ctu_x);
+        mark_y_q <= 6'(fetch_o.token.ctu_y);
         mark_buffer_q <= token_buffer_q;
         mark_pending_q <= 1'b1;
         token_buffer_q <= !token_buffer_q;
@@ -505,8 +505,8 @@ module tme_win
       hv_beat_o.kind  <= HvSource;
       hv_beat_o.slot  <= {2'b00, beat_q.tag[0]};
       hv_beat_o.strip <= '0;
-      hv_beat_o.ctu_x <= buffer_ctu_x[beat_q.tag[0]];
-      hv_beat_o.ctu_y <= buffer_ctu_y[beat_q.tag[0]];
+      hv_beat_o.ctu_x <= 7'(buffer_ctu_x[beat_q.tag[0]]);
+      hv_beat_o.ctu_y <= 7'(buffer_ctu_y[beat_q.tag[0]]);
       hv_beat_o.row   <= {2'b00, beat_q.tag[6:1]};
       hv_beat_o.last  <= beat_q.tag[7];
     end
@@ -514,9 +514,9 @@ module tme_win
       if (strip_beat[lane]) begin
         hv_beat_o.kind  <= HvStrip;
         hv_beat_o.slot  <= lane_h_slot[lane];
-        hv_beat_o.strip <= lane_strip[lane];
+        hv_beat_o.strip <= 7'(lane_strip[lane]);
         hv_beat_o.ctu_x <= '0;
-        hv_beat_o.ctu_y <= lane_ctu_y[lane];
+        hv_beat_o.ctu_y <= 7'(lane_ctu_y[lane]);
         hv_beat_o.row   <= 8'(beat_q.tag[SlotBits+:RowBits]);
         hv_beat_o.last  <= beat_q.tag[SlotBits+RowBits];
       end

@@ -82,9 +82,9 @@ module tme_win_fetch
   logic [AxiAddrBits-1:0] qp_addr;
   logic [6:0] allocated_q;
 
-  assign src_last_ctu = 7'(src_x_q) == job_q.ctu_cols - 1'b1 && src_y_q == job_q.ctu_rows - 1'b1;
+  assign src_last_ctu = 8'(src_x_q) == job_q.ctu_cols - 1'b1 && 7'(src_y_q) == job_q.ctu_rows - 1'b1;
   assign src_rows_left = job_q.height - {src_y_q, 6'd0};
-  assign src_cols_left = job_q.width - {src_x_q, 6'd0};
+  assign src_cols_left = 13'(job_q.width) - {1'b0, src_x_q, 6'd0};
   assign src_bytes = ((src_cols_left > 13'(CtuSize)) ? 8'(CtuSize) : src_cols_left[7:0]) <<
       job_q.bit10;
   assign qp_addr = qp_row_addr_q + AxiAddrBits'(src_x_q);
@@ -142,7 +142,7 @@ module tme_win_fetch
                 done_o <= 1'b1;
               end else begin
                 src_state_q <= SrcAlloc;
-                if (7'(src_x_q) == job_q.ctu_cols - 1'b1) begin
+                if (8'(src_x_q) == job_q.ctu_cols - 1'b1) begin
                   src_x_q <= '0;
                   src_y_q <= src_y_q + 1'b1;
                   src_row_addr_q <= src_row_addr_q + (job_q.src_stride << 6);
@@ -204,10 +204,10 @@ module tme_win_fetch
   logic field_take;
 
   assign first_block_row = {field_y_q, 2'd0} + 8'd1;
-  assign last_block_row = ({field_y_q, 2'd0} + 8'd3 >= job_q.block_rows) ?
-      job_q.block_rows - 1'b1 : {field_y_q, 2'd0} + 8'd3;
-  assign field_any = job_q.temporal && first_block_row < job_q.block_rows;
-  assign entries_left = job_q.block_cols - {1'b0, field_x_q, 2'd0};
+  assign last_block_row = ({field_y_q, 2'd0} + 8'd3 >= 8'(job_q.block_rows)) ?
+      8'(job_q.block_rows) - 1'b1 : {field_y_q, 2'd0} + 8'd3;
+  assign field_any = job_q.temporal && first_block_row < 8'(job_q.block_rows);
+  assign entries_left = 9'(job_q.block_cols) - {1'b0, field_x_q, 2'd0};
   assign field_bytes = ((entries_left > 9'd4) ? 8'd4 : entries_left[7:0]) * 8'(EntryBytes);
   assign field_take = field_state_q == FieldCtu && fielded_q != allocated_q;
 
@@ -256,7 +256,7 @@ module tme_win_fetch
       end
 
       if (field_next_ctu) begin
-        if (7'(field_x_q) == job_q.ctu_cols - 1'b1) begin
+        if (8'(field_x_q) == job_q.ctu_cols - 1'b1) begin
           field_x_q <= '0;
           field_y_q <= field_y_q + 1'b1;
           field_ctu_addr_q <= field_ctu_addr_q + (job_q.fin_stride << 2);

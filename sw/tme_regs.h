@@ -37,9 +37,15 @@
 #define TME_FOUT_STRIDE 0x07Cu
 #define TME_TSCALE 0x080u
 #define TME_JOB_FME 0x084u
+#define TME_JOB_TILE 0x088u
 
 /* Running job's copy of a staging register, zero when idle */
 #define TME_SHADOW(stage_offset) ((stage_offset) + 0x080u)
+#define TME_SHADOW_FIRST 0x0C0u
+#define TME_SHADOW_LAST 0x108u
+
+/* Engine windows of tme_tile2, selected by address bit 12 */
+#define TME_TILE2_ENGINE(engine) (0x1000u * (unsigned)(engine))
 
 /* Tables, writable only while idle with an empty queue */
 #define TME_LAMBDA(qp) (0x200u + 4u * (unsigned)(qp))
@@ -112,6 +118,9 @@
 #define TME_REJECT_PROGRAM 8u
 #define TME_REJECT_FEATURE 9u
 #define TME_REJECT_METRIC 10u
+#define TME_REJECT_TILE_EMPTY 11u
+#define TME_REJECT_TILE_PAST 12u
+#define TME_REJECT_TILE_WIDE 13u
 
 /* ABORT_INFO */
 #define TME_ABORT_INFO_TAG_MASK 0x0000FFFFu
@@ -139,7 +148,7 @@
 #define TME_ERR_FIELD_OUT 5u
 
 /* JOB_SIZE, in samples */
-#define TME_JOB_WIDTH_MASK 0x00001FFFu
+#define TME_JOB_WIDTH_MASK 0x00003FFFu
 #define TME_JOB_WIDTH_SHIFT 0
 #define TME_JOB_HEIGHT_MASK 0x1FFF0000u
 #define TME_JOB_HEIGHT_SHIFT 16
@@ -156,6 +165,17 @@
 #define TME_JOB_PROGRAM_SHIFT 8
 #define TME_JOB_TAG_MASK 0xFFFF0000u
 #define TME_JOB_TAG_SHIFT 16
+
+/* JOB_TILE, in CTU columns; a count of 0 runs to the picture's last column */
+#define TME_JOB_TILE_FIRST_MASK 0x0000007Fu
+#define TME_JOB_TILE_FIRST_SHIFT 0
+#define TME_JOB_TILE_COLS_MASK 0x00FF0000u
+#define TME_JOB_TILE_COLS_SHIFT 16
+
+/* Picture limits in samples, and the widest tile */
+#define TME_MAX_WIDTH 8192u
+#define TME_MAX_HEIGHT 4352u
+#define TME_MAX_TILE_WIDTH 4096u
 
 /* JOB_RANGE, integer samples, 128 written as 0x80 */
 #define TME_JOB_RANGE_X_MASK 0x000000FFu

@@ -410,7 +410,7 @@ task test_reject_reasons();
         job.expect_reason = RejSize;
       end
       3: begin
-        job.height = 2184;
+        job.height = 4360;
         job.budget = 0;
         job.expect_reason = RejSize;
       end

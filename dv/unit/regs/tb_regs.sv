@@ -38,7 +38,7 @@ module tb_regs #(
 
   // Readable bits of each staging word
   localparam logic [31:0] StageMask[StageWords] = '{
-      32'h1FFF_1FFF,
+      32'h1FFF_3FFF,
       32'hFFFF_0F7F,
       32'h00FF_00FF,
       32'h000F_FFFF,
@@ -233,7 +233,7 @@ module tb_regs #(
   // Base and stride words: source, L0, L1, QP, field in, field out
   function automatic job_ref_t decode(logic [31:0] words[StageWords]);
     job_ref_t j;
-    j.width = words[0] & 32'h1FFF;
+    j.width = words[0] & 32'h3FFF;
     j.height = (words[0] >> 16) & 32'h1FFF;
     j.bit10 = words[1][0];
     j.refs = (words[1] >> 1) & 3;
@@ -290,7 +290,7 @@ module tb_regs #(
     refs_used = (j.refs < Lanes) ? j.refs : Lanes;
 
     if (j.width == 0 || j.height == 0 || j.width % 8 != 0 || j.height % 8 != 0 ||
-        j.width > 4096 || j.height > 2176)
+        j.width > 4096 || j.height > 4352)
       return 1;
     if (j.bit10 && !TenBit) return 2;
 
@@ -592,7 +592,7 @@ module tb_regs #(
               2: words[0] = {3'b0, 13'd64, 3'b0, 13'd68};
               3: words[0] = {3'b0, 13'd60, 3'b0, 13'd64};
               4: words[0] = {3'b0, 13'd64, 3'b0, 13'd4104};
-              default: words[0] = {3'b0, 13'd2184, 3'b0, 13'd64};
+              default: words[0] = {3'b0, 13'd4360, 3'b0, 13'd64};
             endcase
           end
           2: begin
