@@ -1,5 +1,5 @@
 // Fetch stage and reference windows. We fetch the source, QP, motion field
-// and new strips of each CTU in raster order, into landing space that is
+// and new strips of each CTU of the tile in tile scan, into landing space that is
 // reserved before every request: the source buffers and, per lane, the
 // full-precision ring and the H ring of tme_hv. Every beat that lands is also
 // sent to the lane's tme_hv. A CTU gets its fetch token once its search window
@@ -43,7 +43,7 @@ module tme_win
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_en_i,
     input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_x_i,
     input logic signed [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] fme_ref_y_i,
-    input logic [Cfg.Lanes-1:0][5:0] fme_ctu_y_i,
+    input logic [Cfg.Lanes-1:0][CtuRowBits-1:0] fme_ctu_y_i,
     output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_ref_gnt_o,
     output logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0][15:0][Cfg.SampleBits-1:0] fme_ref_data_o,
     input logic [Cfg.Lanes-1:0][Cfg.FmeRate/64-1:0] fme_src_next_en_i,
@@ -95,8 +95,8 @@ module tme_win
   // Source, QP and field
   logic buffer_free;
   logic src_alloc;
-  logic [5:0] src_alloc_x;
-  logic [5:0] src_alloc_y;
+  logic [CtuColBits-1:0] src_alloc_x;
+  logic [CtuRowBits-1:0] src_alloc_y;
   logic src_alloc_buffer_q;
   logic no_field;
   logic no_field_buffer;
@@ -106,8 +106,8 @@ module tme_win
   logic [1:0] buffer_field_err;
   logic [1:0][5:0] buffer_qp;
   temporal_t [1:0][NumUnits-1:0] buffer_temporal;
-  logic [1:0][5:0] buffer_ctu_x;
-  logic [1:0][5:0] buffer_ctu_y;
+  logic [1:0][CtuColBits-1:0] buffer_ctu_x;
+  logic [1:0][CtuRowBits-1:0] buffer_ctu_y;
   logic [SrcReaders-1:0][CtuSize-1:0][Cfg.SampleBits-1:0] src_read_data;
   logic [SrcReaders-1:0] src_next;
   logic [SrcReaders-1:0][5:0] src_next_row;
@@ -145,9 +145,9 @@ module tme_win
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_start_i      (job_start_i),
-      .width_i          (13'(job_i.width)),
+      .width_i          (job_i.width),
       .bit10_i          (job_i.bit10),
-      .block_cols_i     (9'(job_i.block_cols)),
+      .block_cols_i     (job_i.block_cols),
       .alloc_i          (src_alloc),
       .alloc_buffer_i   (src_alloc_buffer_q),
       .alloc_ctu_x_i    (src_alloc_x),
@@ -249,11 +249,11 @@ module tme_win
     end
   end
 
-  // Release pointers, one step per pulse in raster order
-  logic [5:0] done_x_q;
-  logic [5:0] done_y_q;
-  logic [5:0] window_x_q;
-  logic [5:0] window_y_q;
+  // Release pointers, one step per pulse in tile scan
+  logic [CtuColBits-1:0] done_x_q;
+  logic [CtuRowBits-1:0] done_y_q;
+  logic [CtuColBits-1:0] window_x_q;
+  logic [CtuRowBits-1:0] window_y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,22 +262,22 @@ module tme_win
       window_x_q <= '0;
       window_y_q <= '0;
     end else if (job_start_i) begin
-      done_x_q   <= '0;
+      done_x_q   <= job_i.tile_first_col;
       done_y_q   <= '0;
-      window_x_q <= '0;
+      window_x_q <= job_i.tile_first_col;
       window_y_q <= '0;
     end else begin
       if (search_done_i) begin
-        if (8'(done_x_q) == job_i.ctu_cols - 1'b1) begin
-          done_x_q <= '0;
+        if (done_x_q == job_i.tile_last_col) begin
+          done_x_q <= job_i.tile_first_col;
           done_y_q <= done_y_q + 1'b1;
         end else begin
           done_x_q <= done_x_q + 1'b1;
         end
       end
       if (window_done_i) begin
-        if (8'(window_x_q) == job_i.ctu_cols - 1'b1) begin
-          window_x_q <= '0;
+        if (window_x_q == job_i.tile_last_col) begin
+          window_x_q <= job_i.tile_first_col;
           window_y_q <= window_y_q + 1'b1;
         end else begin
           window_x_q <= window_x_q + 1'b1;
@@ -287,12 +287,12 @@ module tme_win
   end
 
   // Token and mark pointers
-  logic [5:0] token_x_q;
-  logic [5:0] token_y_q;
+  logic [CtuColBits-1:0] token_x_q;
+  logic [CtuRowBits-1:0] token_y_q;
   logic token_buffer_q;
   logic tokens_done_q;
-  logic [5:0] mark_x_q;
-  logic [5:0] mark_y_q;
+  logic [CtuColBits-1:0] mark_x_q;
+  logic [CtuRowBits-1:0] mark_y_q;
   logic mark_buffer_q;
   logic mark_pending_q;
   logic marks_done_q;
@@ -303,10 +303,25 @@ module tme_win
   logic [Lanes-1:0] search_err;
   logic [Lanes-1:0] refine_landed;
   logic [Lanes-1:0] refine_err;
+  logic [Lanes-1:0] lane_h;
   logic [Lanes-1:0][2:0] lane_h_slot;
-  logic [Lanes-1:0][5:0] lane_strip;
-  logic [Lanes-1:0][5:0] lane_ctu_y;
+  logic [Lanes-1:0][CtuColBits-1:0] lane_strip;
+  logic [Lanes-1:0][CtuRowBits-1:0] lane_ctu_y;
   logic [Lanes-1:0] strips_done;
+
+  // CTUs tokened and not yet released by window_done_i, for the check that no ring slot is
+  // written under a reader. The count has no other use, so synthesis removes it.
+  logic [2:0] refining_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refining_q <= '0;
+    end else if (job_start_i) begin
+      refining_q <= '0;
+    end else begin
+      refining_q <= refining_q + 3'(fetch_valid_o && fetch_ready_i) - 3'(window_done_i);
+    end
+  end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     localparam int unsigned Stream = 1 + lane;
@@ -319,11 +334,13 @@ module tme_win
         .job_start_i    (job_start_i),
         .stop_i         (stop),
         .enable_i       (lane_enabled[lane]),
-        .width_i        (13'(job_i.width)),
+        .width_i        (job_i.width),
         .height_i       (job_i.height),
         .bit10_i        (job_i.bit10),
-        .ctu_cols_i     (7'(job_i.ctu_cols)),
-        .ctu_rows_i     (6'(job_i.ctu_rows)),
+        .ctu_cols_i     (job_i.ctu_cols),
+        .ctu_rows_i     (job_i.ctu_rows),
+        .tile_first_i   (job_i.tile_first_col),
+        .tile_last_i    (job_i.tile_last_col),
         .base_i         (job_i.ref_base[lane]),
         .stride_i       (job_i.ref_stride[lane]),
         .req_valid_o    (rd_req_valid_o[Stream]),
@@ -332,6 +349,7 @@ module tme_win
         .strips_done_o  (strips_done[lane]),
         .beat_valid_i   (beat_valid_q[Stream]),
         .beat_i         (beat_q),
+        .beat_h_o       (lane_h[lane]),
         .beat_h_slot_o  (lane_h_slot[lane]),
         .beat_strip_o   (lane_strip[lane]),
         .beat_ctu_y_o   (lane_ctu_y[lane]),
@@ -349,6 +367,7 @@ module tme_win
         .refine_ctu_y_i (mark_y_q),
         .refine_landed_o(refine_landed[lane]),
         .refine_err_o   (refine_err[lane]),
+        .refining_i     (refining_q != '0),
         .next_en_i      (fme_next_en_i[lane]),
         .next_x_i       (fme_next_x_i[lane]),
         .next_y_i       (fme_next_y_i[lane]),
@@ -374,8 +393,8 @@ module tme_win
   logic token_last_col;
   logic token_last_row;
 
-  assign token_last_col = 8'(token_x_q) == job_i.ctu_cols - 1'b1;
-  assign token_last_row = 7'(token_y_q) == job_i.ctu_rows - 1'b1;
+  assign token_last_col = token_x_q == job_i.tile_last_col;
+  assign token_last_row = CtuRowCountBits'(token_y_q) == job_i.ctu_rows - 1'b1;
   assign token_ready = running_q && !abort_i && !tokens_done_q && !mark_pending_q &&
       !settle_q && !fetch_valid_o && buffer_ready[token_buffer_q] &&
       buffer_ctu_x[token_buffer_q] == token_x_q && buffer_ctu_y[token_buffer_q] == token_y_q &&
@@ -390,8 +409,8 @@ module tme_win
       fetch_valid_o <= 1'b0;
     end else if (token_ready) begin
       fetch_valid_o <= 1'b1;
-      fetch_o.token.ctu_x <= 7'(token_x_q);
-      fetch_o.token.ctu_y <= 7'(token_y_q);
+      fetch_o.token.ctu_x <= token_x_q;
+      fetch_o.token.ctu_y <= token_y_q;
       fetch_o.token.last_col <= token_last_col;
       fetch_o.token.last_row <= token_last_row;
       fetch_o.token.src_err <= buffer_src_err[token_buffer_q];
@@ -416,8 +435,8 @@ module tme_win
     end else begin
       mark_valid_o <= mark_ready && !job_start_i;
       if (mark_ready) begin
-        mark_o.ctu_x <= 7'(mark_x_q);
-        mark_o.ctu_y <= 7'(mark_y_q);
+        mark_o.ctu_x <= mark_x_q;
+        mark_o.ctu_y <= mark_y_q;
         mark_o.src_err <= buffer_src_err[mark_buffer_q];
         mark_o.strip_err <= |refine_err;
         mark_o.field_err <= buffer_field_err[mark_buffer_q];
@@ -444,11 +463,11 @@ module tme_win
       settle_q <= 1'b0;
     end else if (job_start_i) begin
       running_q <= 1'b1;
-      token_x_q <= '0;
+      token_x_q <= job_i.tile_first_col;
       token_y_q <= '0;
       token_buffer_q <= 1'b0;
       tokens_done_q <= 1'b0;
-      mark_x_q <= '0;
+      mark_x_q <= job_i.tile_first_col;
       mark_y_q <= '0;
       mark_buffer_q <= 1'b0;
       mark_pending_q <= 1'b0;
@@ -459,15 +478,15 @@ module tme_win
     end else begin
       settle_q <= token_taken || mark_ready;
       if (token_taken) begin
-        mark_x_q <= 6'(fetch_o.token.ctu_x);
-        mark_y_q <= 6'(fetch_o.token.ctu_y);
+        mark_x_q <= fetch_o.token.ctu_x;
+        mark_y_q <= fetch_o.token.ctu_y;
         mark_buffer_q <= token_buffer_q;
         mark_pending_q <= 1'b1;
         token_buffer_q <= !token_buffer_q;
         if (fetch_o.token.last_col && fetch_o.token.last_row) begin
           tokens_done_q <= 1'b1;
         end else if (fetch_o.token.last_col) begin
-          token_x_q <= '0;
+          token_x_q <= job_i.tile_first_col;
           token_y_q <= token_y_q + 1'b1;
         end else begin
           token_x_q <= token_x_q + 1'b1;
@@ -482,21 +501,25 @@ module tme_win
 
   assign idle_o = !running_q || marks_done_q;
 
-  // Copy of every source and strip beat for tme_hv
+  // Copy of every source beat, and of every strip beat that has an H slot, for tme_hv
   logic source_beat;
   logic [Lanes-1:0] strip_beat;
+  logic [Lanes-1:0] h_beat;
 
   assign source_beat = beat_valid_q[StreamSource] && !beat_q.tag[QpTagBit];
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) strip_beat[lane] = beat_valid_q[1+lane];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      strip_beat[lane] = beat_valid_q[1+lane];
+      h_beat[lane] = strip_beat[lane] && lane_h[lane];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hv_beat_valid_o <= '0;
     end else begin
-      hv_beat_valid_o <= (source_beat ? lane_enabled : '0) | strip_beat;
+      hv_beat_valid_o <= (source_beat ? lane_enabled : '0) | h_beat;
     end
   end
 
@@ -505,8 +528,8 @@ module tme_win
       hv_beat_o.kind  <= HvSource;
       hv_beat_o.slot  <= {2'b00, beat_q.tag[0]};
       hv_beat_o.strip <= '0;
-      hv_beat_o.ctu_x <= 7'(buffer_ctu_x[beat_q.tag[0]]);
-      hv_beat_o.ctu_y <= 7'(buffer_ctu_y[beat_q.tag[0]]);
+      hv_beat_o.ctu_x <= buffer_ctu_x[beat_q.tag[0]];
+      hv_beat_o.ctu_y <= buffer_ctu_y[beat_q.tag[0]];
       hv_beat_o.row   <= {2'b00, beat_q.tag[6:1]};
       hv_beat_o.last  <= beat_q.tag[7];
     end
@@ -514,9 +537,9 @@ module tme_win
       if (strip_beat[lane]) begin
         hv_beat_o.kind  <= HvStrip;
         hv_beat_o.slot  <= lane_h_slot[lane];
-        hv_beat_o.strip <= 7'(lane_strip[lane]);
+        hv_beat_o.strip <= lane_strip[lane];
         hv_beat_o.ctu_x <= '0;
-        hv_beat_o.ctu_y <= 7'(lane_ctu_y[lane]);
+        hv_beat_o.ctu_y <= lane_ctu_y[lane];
         hv_beat_o.row   <= 8'(beat_q.tag[SlotBits+:RowBits]);
         hv_beat_o.last  <= beat_q.tag[SlotBits+RowBits];
       end
@@ -564,6 +587,11 @@ module tme_win
       job_i
   ))
   else $error("tme_win: job descriptor changed while the job runs");
+
+  a_refining_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   window_done_i |-> refining_q != '0)
+  else $error("tme_win: window released before its CTU was tokened");
 
   a_quiet_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,4 +1,4 @@
-// Source, QP and motion-field requests of each CTU in raster order. A CTU
+// Source, QP and motion-field requests of each CTU in tile scan. A CTU
 // takes the next source buffer once both users have released it, then asks
 // for its QP beat and its source rows on stream 0, and its field rows on
 // stream 3.
@@ -14,10 +14,10 @@ module tme_win_fetch
     input job_t job_i,
 
     // Buffer of the next CTU
-    input  logic       buffer_free_i,
-    output logic       alloc_o,
-    output logic [5:0] alloc_ctu_x_o,
-    output logic [5:0] alloc_ctu_y_o,
+    input  logic                  buffer_free_i,
+    output logic                  alloc_o,
+    output logic [CtuColBits-1:0] alloc_ctu_x_o,
+    output logic [CtuRowBits-1:0] alloc_ctu_y_o,
 
     // The CTU in this buffer reads no field entries
     output logic no_field_o,
@@ -66,8 +66,8 @@ module tme_win_fetch
 
   // Source walk
   src_state_e src_state_q;
-  logic [5:0] src_x_q;
-  logic [5:0] src_y_q;
+  logic [CtuColBits-1:0] src_x_q;
+  logic [CtuRowBits-1:0] src_y_q;
   logic src_buffer_q;
   logic [5:0] src_row_q;
   logic [5:0] src_last_q;
@@ -75,17 +75,19 @@ module tme_win_fetch
   logic [AxiAddrBits-1:0] src_row_addr_q;
   logic [AxiAddrBits-1:0] qp_row_addr_q;
   logic [4:0] src_beats_q;
+  logic src_last_col;
   logic src_last_ctu;
-  logic [12:0] src_rows_left;
-  logic [12:0] src_cols_left;
+  logic [HeightBits-1:0] src_rows_left;
+  logic [WidthBits-1:0] src_cols_left;
   logic [7:0] src_bytes;
   logic [AxiAddrBits-1:0] qp_addr;
   logic [6:0] allocated_q;
 
-  assign src_last_ctu = 8'(src_x_q) == job_q.ctu_cols - 1'b1 && 7'(src_y_q) == job_q.ctu_rows - 1'b1;
-  assign src_rows_left = job_q.height - {src_y_q, 6'd0};
-  assign src_cols_left = 13'(job_q.width) - {1'b0, src_x_q, 6'd0};
-  assign src_bytes = ((src_cols_left > 13'(CtuSize)) ? 8'(CtuSize) : src_cols_left[7:0]) <<
+  assign src_last_col = src_x_q == job_q.tile_last_col;
+  assign src_last_ctu = src_last_col && CtuRowCountBits'(src_y_q) == job_q.ctu_rows - 1'b1;
+  assign src_rows_left = job_q.height - HeightBits'({src_y_q, 6'd0});
+  assign src_cols_left = job_q.width - WidthBits'({src_x_q, 6'd0});
+  assign src_bytes = ((src_cols_left > WidthBits'(CtuSize)) ? 8'(CtuSize) : src_cols_left[7:0]) <<
       job_q.bit10;
   assign qp_addr = qp_row_addr_q + AxiAddrBits'(src_x_q);
 
@@ -105,7 +107,7 @@ module tme_win_fetch
       done_o <= 1'b0;
     end else if (start_i) begin
       src_state_q <= SrcAlloc;
-      src_x_q <= '0;
+      src_x_q <= job_i.tile_first_col;
       src_y_q <= '0;
       src_buffer_q <= 1'b0;
       src_row_addr_q <= job_i.src_base;
@@ -120,7 +122,8 @@ module tme_win_fetch
           if (buffer_free_i) begin
             src_state_q <= SrcQp;
             src_row_q <= '0;
-            src_last_q <= (src_rows_left > 13'(CtuSize)) ? 6'(CtuSize - 1) : 6'(src_rows_left - 1'b1);
+            src_last_q <= (src_rows_left > HeightBits'(CtuSize)) ? 6'(CtuSize - 1) :
+                6'(src_rows_left - 1'b1);
             src_addr_q <= src_row_addr_q + AxiAddrBits'({src_x_q, 6'd0} << job_q.bit10);
             src_beats_q <= 5'((src_bytes + 8'(BusBytes - 1)) >> BusLog);
             allocated_q <= allocated_q + 1'b1;
@@ -142,8 +145,8 @@ module tme_win_fetch
                 done_o <= 1'b1;
               end else begin
                 src_state_q <= SrcAlloc;
-                if (8'(src_x_q) == job_q.ctu_cols - 1'b1) begin
-                  src_x_q <= '0;
+                if (src_last_col) begin
+                  src_x_q <= job_q.tile_first_col;
                   src_y_q <= src_y_q + 1'b1;
                   src_row_addr_q <= src_row_addr_q + (job_q.src_stride << 6);
                   qp_row_addr_q <= qp_row_addr_q + job_q.qp_stride;
@@ -186,29 +189,30 @@ module tme_win_fetch
   // Field walk, at most two CTUs behind the source. Rows 4cy+1 to 4cy+3
   // hold the five entries of the CTU.
   field_state_e field_state_q;
-  logic [5:0] field_x_q;
-  logic [5:0] field_y_q;
+  logic [CtuColBits-1:0] field_x_q;
+  logic [CtuRowBits-1:0] field_y_q;
   logic field_buffer_q;
   logic [6:0] fielded_q;
-  logic [7:0] block_row_q;
-  logic [7:0] block_last_q;
+  logic [BlockRowCountBits-1:0] block_row_q;
+  logic [BlockRowCountBits-1:0] block_last_q;
   logic [1:0] field_row_q;
   logic [AxiAddrBits-1:0] field_addr_q;
   logic [AxiAddrBits-1:0] field_ctu_addr_q;
   logic [4:0] field_beats_q;
-  logic [7:0] first_block_row;
-  logic [7:0] last_block_row;
-  logic [8:0] entries_left;
+  logic [BlockRowCountBits-1:0] first_block_row;
+  logic [BlockRowCountBits-1:0] last_block_row;
+  logic [BlockColCountBits-1:0] entries_left;
   logic [7:0] field_bytes;
   logic field_any;
   logic field_take;
 
-  assign first_block_row = {field_y_q, 2'd0} + 8'd1;
-  assign last_block_row = ({field_y_q, 2'd0} + 8'd3 >= 8'(job_q.block_rows)) ?
-      8'(job_q.block_rows) - 1'b1 : {field_y_q, 2'd0} + 8'd3;
-  assign field_any = job_q.temporal && first_block_row < 8'(job_q.block_rows);
-  assign entries_left = 9'(job_q.block_cols) - {1'b0, field_x_q, 2'd0};
-  assign field_bytes = ((entries_left > 9'd4) ? 8'd4 : entries_left[7:0]) * 8'(EntryBytes);
+  assign first_block_row = BlockRowCountBits'({field_y_q, 2'd1});
+  assign last_block_row = (BlockRowCountBits'({field_y_q, 2'd3}) >= job_q.block_rows) ?
+      job_q.block_rows - 1'b1 : BlockRowCountBits'({field_y_q, 2'd3});
+  assign field_any = job_q.temporal && first_block_row < job_q.block_rows;
+  assign entries_left = job_q.block_cols - BlockColCountBits'({field_x_q, 2'd0});
+  assign field_bytes = ((entries_left > BlockColCountBits'(4)) ? 8'd4 : entries_left[7:0]) *
+      8'(EntryBytes);
   assign field_take = field_state_q == FieldCtu && fielded_q != allocated_q;
 
   logic field_next_ctu;
@@ -230,7 +234,7 @@ module tme_win_fetch
       field_beats_q <= '0;
     end else if (start_i) begin
       field_state_q <= FieldCtu;
-      field_x_q <= '0;
+      field_x_q <= job_i.tile_first_col;
       field_y_q <= '0;
       fielded_q <= '0;
       field_ctu_addr_q <= job_i.fin_base;
@@ -256,8 +260,8 @@ module tme_win_fetch
       end
 
       if (field_next_ctu) begin
-        if (8'(field_x_q) == job_q.ctu_cols - 1'b1) begin
-          field_x_q <= '0;
+        if (field_x_q == job_q.tile_last_col) begin
+          field_x_q <= job_q.tile_first_col;
           field_y_q <= field_y_q + 1'b1;
           field_ctu_addr_q <= field_ctu_addr_q + (job_q.fin_stride << 2);
         end else begin

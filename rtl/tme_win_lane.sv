@@ -8,43 +8,47 @@ module tme_win_lane
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                   job_start_i,
-    input logic                   stop_i,
-    input logic                   enable_i,
-    input logic [           12:0] width_i,
-    input logic [           12:0] height_i,
-    input logic                   bit10_i,
-    input logic [            6:0] ctu_cols_i,
-    input logic [            5:0] ctu_rows_i,
-    input logic [AxiAddrBits-1:0] base_i,
-    input logic [AxiAddrBits-1:0] stride_i,
+    input logic                       job_start_i,
+    input logic                       stop_i,
+    input logic                       enable_i,
+    input logic [      WidthBits-1:0] width_i,
+    input logic [     HeightBits-1:0] height_i,
+    input logic                       bit10_i,
+    input logic [CtuColCountBits-1:0] ctu_cols_i,
+    input logic [CtuRowCountBits-1:0] ctu_rows_i,
+    input logic [     CtuColBits-1:0] tile_first_i,
+    input logic [     CtuColBits-1:0] tile_last_i,
+    input logic [    AxiAddrBits-1:0] base_i,
+    input logic [    AxiAddrBits-1:0] stride_i,
 
     output logic    req_valid_o,
     input  logic    req_ready_i,
     output rd_req_t req_o,
     output logic    strips_done_o,
 
-    input  logic           beat_valid_i,
-    input  rd_beat_t       beat_i,
-    output logic     [2:0] beat_h_slot_o,
-    output logic     [5:0] beat_strip_o,
-    output logic     [5:0] beat_ctu_y_o,
+    input  logic                      beat_valid_i,
+    input  rd_beat_t                  beat_i,
+    output logic                      beat_h_o,
+    output logic     [           2:0] beat_h_slot_o,
+    output logic     [CtuColBits-1:0] beat_strip_o,
+    output logic     [CtuRowBits-1:0] beat_ctu_y_o,
 
-    input logic       search_done_i,
-    input logic       window_done_i,
-    input logic [5:0] done_ctu_x_i,
-    input logic [5:0] done_ctu_y_i,
-    input logic [5:0] window_ctu_x_i,
-    input logic [5:0] window_ctu_y_i,
+    input logic                  search_done_i,
+    input logic                  window_done_i,
+    input logic [CtuColBits-1:0] done_ctu_x_i,
+    input logic [CtuRowBits-1:0] done_ctu_y_i,
+    input logic [CtuColBits-1:0] window_ctu_x_i,
+    input logic [CtuRowBits-1:0] window_ctu_y_i,
 
-    input  logic [5:0] search_ctu_x_i,
-    input  logic [5:0] search_ctu_y_i,
-    output logic       search_landed_o,
-    output logic       search_err_o,
-    input  logic [5:0] refine_ctu_x_i,
-    input  logic [5:0] refine_ctu_y_i,
-    output logic       refine_landed_o,
-    output logic       refine_err_o,
+    input  logic [CtuColBits-1:0] search_ctu_x_i,
+    input  logic [CtuRowBits-1:0] search_ctu_y_i,
+    output logic                  search_landed_o,
+    output logic                  search_err_o,
+    input  logic [CtuColBits-1:0] refine_ctu_x_i,
+    input  logic [CtuRowBits-1:0] refine_ctu_y_i,
+    output logic                  refine_landed_o,
+    output logic                  refine_err_o,
+    input  logic                  refining_i,
 
     input  logic        [Cfg.FmeRate/64-1:0]                           next_en_i,
     input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     next_x_i,
@@ -52,7 +56,7 @@ module tme_win_lane
     input  logic        [Cfg.FmeRate/64-1:0]                           ref_en_i,
     input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     ref_x_i,
     input  logic signed [Cfg.FmeRate/64-1:0][13:0]                     ref_y_i,
-    input  logic        [               5:0]                           ref_ctu_y_i,
+    input  logic        [    CtuRowBits-1:0]                           ref_ctu_y_i,
     output logic        [Cfg.FmeRate/64-1:0]                           ref_gnt_o,
     output logic        [Cfg.FmeRate/64-1:0][15:0][Cfg.SampleBits-1:0] ref_data_o
 );
@@ -64,13 +68,14 @@ module tme_win_lane
 
   logic alloc_ready;
   logic alloc;
-  logic [5:0] alloc_strip;
-  logic [5:0] alloc_ctu_y;
+  logic alloc_h;
+  logic [CtuColBits-1:0] alloc_strip;
+  logic [CtuRowBits-1:0] alloc_ctu_y;
   logic [SlotBits-1:0] alloc_slot;
   logic [$clog2(Cfg.HSlots)-1:0] h_slot;
   logic [Cfg.FullSlots-1:0] slot_ready;
-  logic [Cfg.FullSlots-1:0][5:0] slot_strip;
-  logic [Cfg.FullSlots-1:0][5:0] slot_ctu_y;
+  logic [Cfg.FullSlots-1:0][CtuColBits-1:0] slot_strip;
+  logic [Cfg.FullSlots-1:0][CtuRowBits-1:0] slot_ctu_y;
   logic [Cfg.FullSlots-1:0][FmeSlots-1:0] ram_en;
   logic [Cfg.FullSlots-1:0][FmeSlots-1:0][BankRowBits-1:0] ram_row;
   logic [Cfg.FullSlots-1:0][FmeSlots-1:0][StripCols-1:0][Cfg.SampleBits-1:0] ram_data;
@@ -92,10 +97,13 @@ module tme_win_lane
       .bit10_i      (bit10_i),
       .ctu_cols_i   (ctu_cols_i),
       .ctu_rows_i   (ctu_rows_i),
+      .tile_first_i (tile_first_i),
+      .tile_last_i  (tile_last_i),
       .base_i       (base_i),
       .stride_i     (stride_i),
       .alloc_ready_i(alloc_ready),
       .alloc_o      (alloc),
+      .alloc_h_o    (alloc_h),
       .alloc_strip_o(alloc_strip),
       .alloc_ctu_y_o(alloc_ctu_y),
       .alloc_slot_i (alloc_slot),
@@ -114,8 +122,11 @@ module tme_win_lane
       .width_i        (width_i),
       .bit10_i        (bit10_i),
       .ctu_cols_i     (ctu_cols_i),
+      .tile_first_i   (tile_first_i),
+      .tile_last_i    (tile_last_i),
       .alloc_ready_o  (alloc_ready),
       .alloc_i        (alloc),
+      .alloc_h_i      (alloc_h),
       .alloc_strip_i  (alloc_strip),
       .alloc_ctu_y_i  (alloc_ctu_y),
       .alloc_slot_o   (alloc_slot),
@@ -133,6 +144,7 @@ module tme_win_lane
       .beat_end_i     (beat_i.last),
       .beat_err_i     (beat_i.err),
       .beat_data_i    (beat_i.data),
+      .beat_h_o       (beat_h_o),
       .beat_h_slot_o  (h_slot),
       .beat_strip_o   (beat_strip_o),
       .beat_ctu_y_o   (beat_ctu_y_o),
@@ -144,6 +156,7 @@ module tme_win_lane
       .refine_ctu_y_i (refine_ctu_y_i),
       .refine_landed_o(refine_ok),
       .refine_err_o   (refine_bad),
+      .refining_i     (refining_i),
       .slot_ready_o   (slot_ready),
       .slot_strip_o   (slot_strip),
       .slot_ctu_y_o   (slot_ctu_y),

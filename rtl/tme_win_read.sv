@@ -19,16 +19,16 @@ module tme_win_read
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [12:0] width_i,
-    input logic [12:0] height_i,
-    input logic [ 5:0] ctu_y_i,
+    input logic [ WidthBits-1:0] width_i,
+    input logic [HeightBits-1:0] height_i,
+    input logic [CtuRowBits-1:0] ctu_y_i,
 
-    input  logic [Slots-1:0]                                       slot_ready_i,
-    input  logic [Slots-1:0][      5:0]                            slot_strip_i,
-    input  logic [Slots-1:0][      5:0]                            slot_ctu_y_i,
-    output logic [Slots-1:0][Banks-1:0]                            ram_en_o,
-    output logic [Slots-1:0][Banks-1:0][BankRowBits-1:0]           ram_row_o,
-    input  logic [Slots-1:0][Banks-1:0][  StripCols-1:0][Bits-1:0] ram_data_i,
+    input  logic [Slots-1:0]                                            slot_ready_i,
+    input  logic [Slots-1:0][CtuColBits-1:0]                            slot_strip_i,
+    input  logic [Slots-1:0][CtuRowBits-1:0]                            slot_ctu_y_i,
+    output logic [Slots-1:0][     Banks-1:0]                            ram_en_o,
+    output logic [Slots-1:0][     Banks-1:0][BankRowBits-1:0]           ram_row_o,
+    input  logic [Slots-1:0][     Banks-1:0][  StripCols-1:0][Bits-1:0] ram_data_i,
 
     input  logic        [Requesters-1:0]                        next_en_i,
     input  logic signed [Requesters-1:0][       13:0]           next_x_i,
@@ -64,8 +64,8 @@ module tme_win_read
   logic signed [14:0] last_row;
   logic signed [14:0] picture_last;
 
-  assign top = $signed({3'd0, ctu_y_i, 6'd0}) - 15'(Above);
-  assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
+  assign top = $signed(15'({ctu_y_i, 6'd0})) - 15'(Above);
+  assign picture_last = $signed(15'(height_i)) - 15'sd1;
   assign first_row = (top < 0) ? 15'sd0 : top;
   assign last_row = (top + 15'(Rows - 1) > picture_last) ? picture_last : top + 15'(Rows - 1);
 
@@ -81,10 +81,10 @@ module tme_win_read
       last_bank_q <= '0;
     end else begin
       for (int sample = 0; sample < Samples; sample ++) begin
-        edge_limit_q[sample] <= $signed({2'b00, width_i}) - 15'sd1 - $signed(15'(sample));
+        edge_limit_q[sample] <= $signed(15'(width_i)) - 15'sd1 - $signed(15'(sample));
       end
-      last_strip_q <= 7'((width_i - 13'd1) >> ColumnBits);
-      edge_column_q <= ColumnBits'(width_i - 13'd1);
+      last_strip_q <= 7'((width_i - 1'b1) >> ColumnBits);
+      edge_column_q <= ColumnBits'(width_i - 1'b1);
       top_q <= top;
       first_row_q <= first_row;
       last_row_q <= last_row;
@@ -93,9 +93,9 @@ module tme_win_read
     end
   end
 
-  function automatic logic [5:0] clamp_strip(logic signed [8:0] strip, logic [6:0] last);
-    return
-        6'((strip < 0) ? 9'sd0 : (strip > $signed({2'b00, last})) ? $signed({2'b00, last}) : strip);
+  function automatic logic [CtuColBits-1:0] clamp_strip(logic signed [8:0] strip, logic [6:0] last);
+    return CtuColBits
+        '((strip < 0) ? 9'sd0 : (strip > $signed({2'b00, last})) ? $signed({2'b00, last}) : strip);
   endfunction
 
   // Two strips clamp to the same one when they are equal, both at or before strip 0, both at or
@@ -119,9 +119,9 @@ module tme_win_read
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       slot_here[slot]   = slot_ready_i[slot] && slot_ctu_y_i[slot] == ctu_y_i;
-      slot_inside[slot] = {1'b0, slot_strip_i[slot]} <= last_strip_q;
+      slot_inside[slot] = slot_strip_i[slot] <= last_strip_q;
       slot_first[slot]  = slot_strip_i[slot] == '0;
-      slot_last[slot]   = {1'b0, slot_strip_i[slot]} == last_strip_q;
+      slot_last[slot]   = slot_strip_i[slot] == last_strip_q;
     end
   end
 
@@ -162,10 +162,10 @@ module tme_win_read
       right_high[req] = $signed(right_raw[req]) >= $signed({2'b00, last_strip_q});
       for (int slot = 0; slot < Slots; slot++) begin
         left_slot[req][slot] = slot_here[slot] &&
-            ((slot_inside[slot] && left_raw[req] == $signed({3'b000, slot_strip_i[slot]})) ||
+            ((slot_inside[slot] && left_raw[req] == $signed({2'b00, slot_strip_i[slot]})) ||
              (left_low[req] && slot_first[slot]) || (left_high[req] && slot_last[slot]));
         right_slot[req][slot] = slot_here[slot] &&
-            ((slot_inside[slot] && right_raw[req] == $signed({3'b000, slot_strip_i[slot]})) ||
+            ((slot_inside[slot] && right_raw[req] == $signed({2'b00, slot_strip_i[slot]})) ||
              (right_low[req] && slot_first[slot]) || (right_high[req] && slot_last[slot]));
       end
       found[req] = |left_slot[req] && |right_slot[req];
@@ -349,8 +349,8 @@ module tme_win_read
   logic [Requesters-1:0] blocked_clamped;
 
   always_comb begin
-    logic [Requesters-1:0][5:0] left_strip;
-    logic [Requesters-1:0][5:0] right_strip;
+    logic [Requesters-1:0][CtuColBits-1:0] left_strip;
+    logic [Requesters-1:0][CtuColBits-1:0] right_strip;
     for (int req = 0; req < Requesters; req++) begin
       left_strip[req]  = clamp_strip(left_raw[req], last_strip_q);
       right_strip[req] = clamp_strip(right_raw[req], last_strip_q);

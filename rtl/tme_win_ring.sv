@@ -1,6 +1,7 @@
 // Full-precision ring of one lane. Every strip fetched for the lane takes the
-// next slot in turn, and the lane's H ring slot in tme_hv is mirrored here so
-// that a strip is only fetched when both have room. A slot is a set of
+// next slot in turn, and a strip that a search window reaches also takes the
+// next slot of the lane's H ring in tme_hv, which is mirrored here so that a
+// strip is only fetched when both have room. A slot is a set of
 // one-port RAM banks of one strip row per word, written as rows land and read
 // later by refinement. Each slot keeps the landed and error bits that the fetch tokens
 // and marks are settled from.
@@ -18,24 +19,27 @@ module tme_win_ring
     input logic rst_ni,
     input logic job_start_i,
 
-    input logic [12:0] width_i,
-    input logic        bit10_i,
-    input logic [ 6:0] ctu_cols_i,
+    input logic [      WidthBits-1:0] width_i,
+    input logic                       bit10_i,
+    input logic [CtuColCountBits-1:0] ctu_cols_i,
+    input logic [     CtuColBits-1:0] tile_first_i,
+    input logic [     CtuColBits-1:0] tile_last_i,
 
-    // Slot for the next strip
-    output logic                alloc_ready_o,
-    input  logic                alloc_i,
-    input  logic [         5:0] alloc_strip_i,
-    input  logic [         5:0] alloc_ctu_y_i,
-    output logic [SlotBits-1:0] alloc_slot_o,
+    // Slot for the next strip, and whether it takes an H slot as well
+    output logic                  alloc_ready_o,
+    input  logic                  alloc_i,
+    input  logic                  alloc_h_i,
+    input  logic [CtuColBits-1:0] alloc_strip_i,
+    input  logic [CtuRowBits-1:0] alloc_ctu_y_i,
+    output logic [  SlotBits-1:0] alloc_slot_o,
 
     // Release after the search and after the refinement of a CTU
-    input logic       search_done_i,
-    input logic       window_done_i,
-    input logic [5:0] done_ctu_x_i,
-    input logic [5:0] done_ctu_y_i,
-    input logic [5:0] window_ctu_x_i,
-    input logic [5:0] window_ctu_y_i,
+    input logic                  search_done_i,
+    input logic                  window_done_i,
+    input logic [CtuColBits-1:0] done_ctu_x_i,
+    input logic [CtuRowBits-1:0] done_ctu_y_i,
+    input logic [CtuColBits-1:0] window_ctu_x_i,
+    input logic [CtuRowBits-1:0] window_ctu_y_i,
 
     // Returning strip beat, tagged with its slot, row and last-row flag
     input logic                      beat_valid_i,
@@ -48,29 +52,34 @@ module tme_win_ring
     input logic [AxiMaxDataBits-1:0] beat_data_i,
 
     // Where the beat's strip sits, for the copy sent to tme_hv
-    output logic [HSlotBits-1:0] beat_h_slot_o,
-    output logic [          5:0] beat_strip_o,
-    output logic [          5:0] beat_ctu_y_o,
+    output logic                  beat_h_o,
+    output logic [ HSlotBits-1:0] beat_h_slot_o,
+    output logic [CtuColBits-1:0] beat_strip_o,
+    output logic [CtuRowBits-1:0] beat_ctu_y_o,
 
     // Windows of the CTU waiting for its token and of the CTU waiting for its
     // mark, a cycle after the CTU is presented
-    input  logic [5:0] search_ctu_x_i,
-    input  logic [5:0] search_ctu_y_i,
-    output logic       search_landed_o,
-    output logic       search_err_o,
-    input  logic [5:0] refine_ctu_x_i,
-    input  logic [5:0] refine_ctu_y_i,
-    output logic       refine_landed_o,
-    output logic       refine_err_o,
+    input  logic [CtuColBits-1:0] search_ctu_x_i,
+    input  logic [CtuRowBits-1:0] search_ctu_y_i,
+    output logic                  search_landed_o,
+    output logic                  search_err_o,
+    input  logic [CtuColBits-1:0] refine_ctu_x_i,
+    input  logic [CtuRowBits-1:0] refine_ctu_y_i,
+    output logic                  refine_landed_o,
+    output logic                  refine_err_o,
+
+    // Some CTU from the window pointer to the one waiting for its mark is still
+    // refined, for the check that no slot is written under a reader
+    input logic refining_i,
 
     // Landed slots for refinement, and a read port per bank of every slot, one strip row a
     // cycle after the request
-    output logic [Cfg.FullSlots-1:0]                                                 slot_ready_o,
-    output logic [Cfg.FullSlots-1:0][      5:0]                                      slot_strip_o,
-    output logic [Cfg.FullSlots-1:0][      5:0]                                      slot_ctu_y_o,
-    input  logic [Cfg.FullSlots-1:0][Banks-1:0]                                      rd_en_i,
-    input  logic [Cfg.FullSlots-1:0][Banks-1:0][BankRowBits-1:0]                     rd_row_i,
-    output logic [Cfg.FullSlots-1:0][Banks-1:0][  StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
+    output logic [Cfg.FullSlots-1:0] slot_ready_o,
+    output logic [Cfg.FullSlots-1:0][CtuColBits-1:0] slot_strip_o,
+    output logic [Cfg.FullSlots-1:0][CtuRowBits-1:0] slot_ctu_y_o,
+    input logic [Cfg.FullSlots-1:0][Banks-1:0] rd_en_i,
+    input logic [Cfg.FullSlots-1:0][Banks-1:0][BankRowBits-1:0] rd_row_i,
+    output logic [Cfg.FullSlots-1:0][Banks-1:0][StripCols-1:0][Cfg.SampleBits-1:0] rd_data_o
 );
 
   localparam int unsigned Slots = Cfg.FullSlots;
@@ -91,23 +100,27 @@ module tme_win_ring
   logic [SlotRange-1:0] valid_q;
   logic [SlotRange-1:0] landed_q;
   logic [SlotRange-1:0] err_q;
-  logic [SlotRange-1:0][5:0] strip_q;
-  logic [SlotRange-1:0][5:0] ctu_y_q;
+  logic [SlotRange-1:0][CtuColBits-1:0] strip_q;
+  logic [SlotRange-1:0][CtuRowBits-1:0] ctu_y_q;
+  logic [SlotRange-1:0] h_use_q;
   logic [SlotRange-1:0][HSlotBits-1:0] h_slot_q;
   logic [SlotBits-1:0] next_q;
   logic [HSlotRange-1:0] h_valid_q;
-  logic [HSlotRange-1:0][5:0] h_strip_q;
-  logic [HSlotRange-1:0][5:0] h_ctu_y_q;
+  logic [HSlotRange-1:0][CtuColBits-1:0] h_strip_q;
+  logic [HSlotRange-1:0][CtuRowBits-1:0] h_ctu_y_q;
   logic [HSlotBits-1:0] h_next_q;
 
   logic done_last_col;
   logic window_last_col;
   logic strip_landed;
 
-  assign alloc_ready_o = !valid_q[next_q] && !h_valid_q[h_next_q];
+  // A strip waits for its slots, so a fetch never writes a slot that is still read. At a
+  // tile-row change the last CTU of the row above can still hold its whole refinement window,
+  // and with rings smaller than the tile build's the first strips of the new row wait for it.
+  assign alloc_ready_o = !valid_q[next_q] && !(alloc_h_i && h_valid_q[h_next_q]);
   assign alloc_slot_o = next_q;
-  assign done_last_col = 7'(done_ctu_x_i) == ctu_cols_i - 1'b1;
-  assign window_last_col = 7'(window_ctu_x_i) == ctu_cols_i - 1'b1;
+  assign done_last_col = done_ctu_x_i == tile_last_i;
+  assign window_last_col = window_ctu_x_i == tile_last_i;
   assign strip_landed = beat_valid_i && beat_end_i && beat_last_row_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,6 +130,7 @@ module tme_win_ring
       err_q <= '0;
       strip_q <= '0;
       ctu_y_q <= '0;
+      h_use_q <= '0;
       h_slot_q <= '0;
       next_q <= '0;
       h_valid_q <= '0;
@@ -132,17 +146,21 @@ module tme_win_ring
     end else begin
       // A strip leaves the refinement window of every later CTU once the CTU
       // Side + 1 columns to its right is done, and the search window one
-      // column earlier. The last column of a row frees the whole row.
+      // column earlier. The last column of a tile row frees the whole row.
       for (int slot = 0; slot < Slots; slot++) begin
         if (window_done_i && valid_q[slot] && ctu_y_q[slot] == window_ctu_y_i &&
-            (window_last_col || 7'(strip_q[slot]) + 7'(Side + 1) <= 7'(window_ctu_x_i))) begin
+            (window_last_col ||
+             (CtuColBits + 1)'(strip_q[slot]) + (CtuColBits + 1)'(Side + 1) <=
+             (CtuColBits + 1)'(window_ctu_x_i))) begin
           valid_q[slot]  <= 1'b0;
           landed_q[slot] <= 1'b0;
         end
       end
       for (int slot = 0; slot < HSlots; slot++) begin
         if (search_done_i && h_valid_q[slot] && h_ctu_y_q[slot] == done_ctu_y_i &&
-            (done_last_col || 7'(h_strip_q[slot]) + 7'(Side) <= 7'(done_ctu_x_i))) begin
+            (done_last_col ||
+             (CtuColBits + 1)'(h_strip_q[slot]) + (CtuColBits + 1)'(Side) <=
+             (CtuColBits + 1)'(done_ctu_x_i))) begin
           h_valid_q[slot] <= 1'b0;
         end
       end
@@ -156,22 +174,27 @@ module tme_win_ring
         err_q[next_q] <= 1'b0;
         strip_q[next_q] <= alloc_strip_i;
         ctu_y_q[next_q] <= alloc_ctu_y_i;
+        h_use_q[next_q] <= alloc_h_i;
         h_slot_q[next_q] <= h_next_q;
         next_q <= (next_q == SlotBits'(Slots - 1)) ? '0 : next_q + 1'b1;
-        h_valid_q[h_next_q] <= 1'b1;
-        h_strip_q[h_next_q] <= alloc_strip_i;
-        h_ctu_y_q[h_next_q] <= alloc_ctu_y_i;
-        h_next_q <= (h_next_q == HSlotBits'(HSlots - 1)) ? '0 : h_next_q + 1'b1;
+        if (alloc_h_i) begin
+          h_valid_q[h_next_q] <= 1'b1;
+          h_strip_q[h_next_q] <= alloc_strip_i;
+          h_ctu_y_q[h_next_q] <= alloc_ctu_y_i;
+          h_next_q <= (h_next_q == HSlotBits'(HSlots - 1)) ? '0 : h_next_q + 1'b1;
+        end
       end
     end
   end
 
+  assign beat_h_o = h_use_q[beat_slot_i];
   assign beat_h_slot_o = h_slot_q[beat_slot_i];
-  assign beat_strip_o  = strip_q[beat_slot_i];
-  assign beat_ctu_y_o  = ctu_y_q[beat_slot_i];
+  assign beat_strip_o = strip_q[beat_slot_i];
+  assign beat_ctu_y_o = ctu_y_q[beat_slot_i];
 
   // Window checks. Strips outside the picture count as landed.
-  function automatic logic [1:0] window(logic [5:0] ctu_x, logic [5:0] ctu_y, int unsigned reach);
+  function automatic logic [1:0] window(logic [CtuColBits-1:0] ctu_x, logic [CtuRowBits-1:0] ctu_y,
+                                        int unsigned reach);
     logic all_landed;
     logic any_err;
     all_landed = 1'b1;
@@ -208,10 +231,10 @@ module tme_win_ring
   row_t row_q;
   row_t merged;
   logic [6:0] cols;
-  logic [12:0] cols_left;
+  logic [WidthBits-1:0] cols_left;
 
-  assign cols_left = width_i - {beat_strip_o, 6'd0};
-  assign cols = (cols_left > 13'(StripCols)) ? 7'(StripCols) : cols_left[6:0];
+  assign cols_left = width_i - WidthBits'({beat_strip_o, 6'd0});
+  assign cols = (cols_left > WidthBits'(StripCols)) ? 7'(StripCols) : cols_left[6:0];
 
   always_comb begin
     for (int col = 0; col < StripCols; col++) begin
@@ -343,6 +366,54 @@ module tme_win_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_i |-> valid_q[beat_slot_i] && !landed_q[beat_slot_i])
   else $error("tme_win_ring: beat for slot %0d that is not waiting for data", beat_slot_i);
+
+  // What each slot holds, as its rows are written. A strip is held while a CTU from the window
+  // pointer to the CTU waiting for its mark reaches it with its refinement window, and a slot
+  // that holds such a strip must not take the rows of another one.
+  logic [SlotRange-1:0] content_q;
+  logic [SlotRange-1:0][CtuColBits-1:0] content_strip_q;
+  logic [SlotRange-1:0][CtuRowBits-1:0] content_ctu_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      content_q <= '0;
+      content_strip_q <= '0;
+      content_ctu_y_q <= '0;
+    end else if (job_start_i) begin
+      content_q <= '0;
+    end else if (write_q) begin
+      content_q[write_slot_q] <= 1'b1;
+      content_strip_q[write_slot_q] <= strip_q[write_slot_q];
+      content_ctu_y_q[write_slot_q] <= ctu_y_q[write_slot_q];
+    end
+  end
+
+  function automatic logic held(logic [CtuColBits-1:0] strip, logic [CtuRowBits-1:0] ctu_y);
+    int row_first;
+    int row_last;
+    if (!refining_i || ctu_y < window_ctu_y_i || ctu_y > refine_ctu_y_i) return 1'b0;
+    row_first = (ctu_y == window_ctu_y_i) ? int'(window_ctu_x_i) : int'(tile_first_i);
+    row_last  = (ctu_y == refine_ctu_y_i) ? int'(refine_ctu_x_i) : int'(tile_last_i);
+    if (int'(strip) - int'(Side + 1) > row_first) row_first = int'(strip) - int'(Side + 1);
+    if (int'(strip) + int'(Side + 1) < row_last) row_last = int'(strip) + int'(Side + 1);
+    return row_first <= row_last;
+  endfunction
+
+  a_write_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   write_q && content_q[write_slot_q] &&
+                   (content_strip_q[write_slot_q] != strip_q[write_slot_q] ||
+                    content_ctu_y_q[write_slot_q] != ctu_y_q[write_slot_q]) |->
+                   !held(
+      content_strip_q[write_slot_q], content_ctu_y_q[write_slot_q]
+  ))
+  else
+    $error(
+        "tme_win_ring: slot %0d written while strip %0d of CTU row %0d is still read",
+        write_slot_q,
+        content_strip_q[write_slot_q],
+        content_ctu_y_q[write_slot_q]
+    );
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_read_check
     a_read_landed :

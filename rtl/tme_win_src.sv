@@ -17,30 +17,30 @@ module tme_win_src
     input logic rst_ni,
     input logic job_start_i,
 
-    input logic [12:0] width_i,
-    input logic        bit10_i,
-    input logic [ 8:0] block_cols_i,
+    input logic [        WidthBits-1:0] width_i,
+    input logic                         bit10_i,
+    input logic [BlockColCountBits-1:0] block_cols_i,
 
     // A CTU takes a buffer
-    input logic       alloc_i,
-    input logic       alloc_buffer_i,
-    input logic [5:0] alloc_ctu_x_i,
-    input logic [5:0] alloc_ctu_y_i,
-    input logic       no_field_i,
-    input logic       no_field_buffer_i,
+    input logic                  alloc_i,
+    input logic                  alloc_buffer_i,
+    input logic [CtuColBits-1:0] alloc_ctu_x_i,
+    input logic [CtuRowBits-1:0] alloc_ctu_y_i,
+    input logic                  no_field_i,
+    input logic                  no_field_buffer_i,
 
     // Beats of stream 0 (source and QP) and stream 3 (field)
     input logic     src_beat_i,
     input logic     field_beat_i,
     input rd_beat_t beat_i,
 
-    output logic      [1:0]               ready_o,
-    output logic      [1:0]               src_err_o,
-    output logic      [1:0]               field_err_o,
-    output logic      [1:0][         5:0] qp_o,
-    output temporal_t [1:0][NumUnits-1:0] temporal_o,
-    output logic      [1:0][         5:0] ctu_x_o,
-    output logic      [1:0][         5:0] ctu_y_o,
+    output logic      [1:0]                 ready_o,
+    output logic      [1:0]                 src_err_o,
+    output logic      [1:0]                 field_err_o,
+    output logic      [1:0][           5:0] qp_o,
+    output temporal_t [1:0][  NumUnits-1:0] temporal_o,
+    output logic      [1:0][CtuColBits-1:0] ctu_x_o,
+    output logic      [1:0][CtuRowBits-1:0] ctu_y_o,
 
     // Read ports, one row a cycle after the grant
     input  logic [Readers-1:0]                                  rd_next_en_i,
@@ -170,7 +170,8 @@ module tme_win_src
               4'b10_11: unit = int'(UnitQ3);
               default:  ;
             endcase
-            if (unit >= 0 && index < 4 && {1'b0, ctu_x_o[buffer], 2'(index)} < block_cols_i) begin
+            if (unit >= 0 && index < 4 &&
+                BlockColCountBits'({ctu_x_o[buffer], 2'(index)}) < block_cols_i) begin
               // Entry bytes 0 to 7 hold the two MVs, byte 8 the valid bits
               temporal_o[buffer][unit].mv <= beat_i.data[EntryBits*entry+:2*$bits(qmv_t)];
               temporal_o[buffer][unit].valid <= beat_i.data[EntryBits*entry+2*$bits(qmv_t)+:2];
@@ -189,8 +190,8 @@ module tme_win_src
           temporal_o[buffer] <= '0;
           ctu_x_o[buffer] <= alloc_ctu_x_i;
           ctu_y_o[buffer] <= alloc_ctu_y_i;
-          cols_q[buffer] <= (width_i - {alloc_ctu_x_i, 6'd0} > 13'(CtuSize)) ? 7'(CtuSize) :
-              7'(width_i - {alloc_ctu_x_i, 6'd0});
+          cols_q[buffer] <= (width_i - WidthBits'({alloc_ctu_x_i, 6'd0}) > WidthBits'(CtuSize)) ?
+              7'(CtuSize) : 7'(width_i - WidthBits'({alloc_ctu_x_i, 6'd0}));
         end
       end
     end
