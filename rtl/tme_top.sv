@@ -212,6 +212,13 @@ module tme_top
       .idle_o      (rd_idle)
   );
 
+  // Refined CTU row at the width of the window's port, until refinement gives all 7 bits
+  logic [Lanes-1:0][CtuRowBits-1:0] win_ctu_y;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) win_ctu_y[lane] = CtuRowBits'(fme_ctu_y[lane]);
+  end
+
   // Window, source and fetch control
   tme_win #(
       .Cfg(Cfg)
@@ -242,7 +249,7 @@ module tme_top
       .fme_ref_en_i    (fme_ref_en),
       .fme_ref_x_i     (fme_ref_x),
       .fme_ref_y_i     (fme_ref_y),
-      .fme_ctu_y_i     (fme_ctu_y),
+      .fme_ctu_y_i     (win_ctu_y),
       .fme_ref_gnt_o   (fme_ref_gnt),
       .fme_ref_data_o  (fme_ref_data),
       .fme_src_next_en_i(fme_src_next_en),
