@@ -46,51 +46,51 @@ module tme_hv
   // transposition kinds read row y of strip tr_strip and write the line that
   // leaves the array as column out_col of block out_block.
   typedef struct packed {
-    uop_kind_e            kind;
-    logic                 two;
-    logic                 decimate;
-    coord_t               x;
-    coord_t               x_b;
-    coord_t               y;
-    coord_t               y_b;
-    logic [5:0]           ctu_y;
-    logic                 tr_in;
-    logic [5:0]           tr_strip;
-    logic                 tr_half;
-    logic                 out;
-    logic [VSlotBits-1:0] out_slot;
-    logic [4:0]           out_col;
-    logic [3:0]           out_block;
-    logic                 eval;
-    cand_tag_t            tag;
-    logic                 load;
-    logic                 load_buffer;
-    logic                 load_half;
-    logic [5:0]           load_row;
+    uop_kind_e             kind;
+    logic                  two;
+    logic                  decimate;
+    coord_t                x;
+    coord_t                x_b;
+    coord_t                y;
+    coord_t                y_b;
+    logic [CtuRowBits-1:0] ctu_y;
+    logic                  tr_in;
+    logic [CtuColBits-1:0] tr_strip;
+    logic                  tr_half;
+    logic                  out;
+    logic [VSlotBits-1:0]  out_slot;
+    logic [4:0]            out_col;
+    logic [3:0]            out_block;
+    logic                  eval;
+    cand_tag_t             tag;
+    logic                  load;
+    logic                  load_buffer;
+    logic                  load_half;
+    logic [5:0]            load_row;
   } uop_t;
 
   // Job geometry
   coord_t last_col;
   coord_t last_row;
-  logic [6:0] last_strip;
+  logic [CtuColBits-1:0] last_strip;
 
   assign last_col   = coord_t'(job_i.width) - 1'b1;
   assign last_row   = coord_t'(job_i.height) - 1'b1;
-  assign last_strip = 7'(job_i.ctu_cols - 1'b1);
+  assign last_strip = CtuColBits'(job_i.ctu_cols - 1'b1);
 
   // Beat intake and stores
   logic src_valid;
   logic src_buffer;
   logic [5:0] src_row;
   logic src_last;
-  logic [5:0] src_ctu_x;
-  logic [5:0] src_ctu_y;
+  logic [CtuColBits-1:0] src_ctu_x;
+  logic [CtuRowBits-1:0] src_ctu_y;
   logic [CtuSize-1:0][TruncBits-1:0] src_data;
   logic h_valid;
   logic [HSlotBits-1:0] h_slot;
   logic [7:0] h_row;
-  logic [5:0] h_strip;
-  logic [5:0] h_ctu_y;
+  logic [CtuColBits-1:0] h_strip;
+  logic [CtuRowBits-1:0] h_ctu_y;
   logic [StripCols-1:0][TruncBits-1:0] h_data;
 
   tme_hv_intake #(
@@ -98,7 +98,7 @@ module tme_hv
   ) u_intake (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .width_i     (13'(job_i.width)),
+      .width_i     (job_i.width),
       .bit10_i     (job_i.bit10),
       .beat_valid_i(beat_valid_i),
       .beat_i      (beat_i),
@@ -120,12 +120,12 @@ module tme_hv
   // Commands
   logic find_ready;
   logic find_buffer;
-  logic [5:0] find_ctu_x;
-  logic [5:0] find_ctu_y;
+  logic [CtuColBits-1:0] find_ctu_x;
+  logic [CtuRowBits-1:0] find_ctu_y;
   logic release_ctu;
   logic v_alloc;
-  logic [5:0] v_alloc_strip;
-  logic [5:0] v_alloc_ctu_y;
+  logic [CtuColBits-1:0] v_alloc_strip;
+  logic [CtuRowBits-1:0] v_alloc_ctu_y;
   logic [VSlotBits-1:0] v_alloc_slot;
   logic pipe_busy;
   logic issue_valid;
@@ -140,7 +140,8 @@ module tme_hv
       .rst_ni         (rst_ni),
       .job_start_i    (job_start_i),
       .abort_i        (abort_i),
-      .ctu_cols_i     (7'(job_i.ctu_cols)),
+      .ctu_cols_i     (job_i.ctu_cols),
+      .tile_first_i   (job_i.tile_first_col),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),
@@ -164,15 +165,15 @@ module tme_hv
   logic h_read;
   logic [7:0] h_row_a;
   logic [7:0] h_row_b;
-  logic [5:0] h_strip_a;
-  logic [5:0] h_strip_b;
+  logic [CtuColBits-1:0] h_strip_a;
+  logic [CtuColBits-1:0] h_strip_b;
   logic [6:0] h_rotate;
   logic [5:0] h_left;
   logic [5:0] h_right;
   logic [6:0] h_edge;
   logic v_read;
-  logic [11:0] v_col_a;
-  logic [11:0] v_col_b;
+  logic [WidthBits-2:0] v_col_a;
+  logic [WidthBits-2:0] v_col_b;
   logic [2:0] v_block;
   logic [4:0] v_rotate;
   uop_t arr;
@@ -296,8 +297,8 @@ module tme_hv
       .find_ready_o    (find_ready),
       .find_buffer_o   (find_buffer),
       .release_i       (release_ctu),
-      .release_ctu_x_i (6'(cmd_i.ctu_x)),
-      .release_ctu_y_i (6'(cmd_i.ctu_y)),
+      .release_ctu_x_i (cmd_i.ctu_x),
+      .release_ctu_y_i (cmd_i.ctu_y),
       .load_valid_i    (addr_valid && addr.load && !job_start_i && !abort_i),
       .load_buffer_i   (addr.load_buffer),
       .load_decimated_i(addr.decimate),
@@ -393,6 +394,115 @@ module tme_hv
   assign unused_fields = ^{job_i, addr, arr};
 
   // Checks
+  // From the transposition of a CTU until its release is taken and the pipeline is empty, the
+  // search reads the strips of the CTU's window from both rings. A slot that holds such a strip
+  // must not take the rows or columns of another one.
+  localparam int unsigned Side = Cfg.RangeX / StripCols;
+  localparam int unsigned HSlotRange = 1 << HSlotBits;
+  localparam int unsigned VSlotRange = 1 << VSlotBits;
+
+  logic search_on_q;
+  logic release_seen_q;
+  logic [CtuColBits-1:0] search_x_q;
+  logic [CtuRowBits-1:0] search_y_q;
+  logic [HSlotRange-1:0] h_content_q;
+  logic [HSlotRange-1:0][CtuColBits-1:0] h_content_strip_q;
+  logic [HSlotRange-1:0][CtuRowBits-1:0] h_content_ctu_y_q;
+  logic [VSlotRange-1:0][CtuColBits-1:0] v_owner_strip_q;
+  logic [VSlotRange-1:0][CtuRowBits-1:0] v_owner_ctu_y_q;
+  logic [VSlotRange-1:0] v_content_q;
+  logic [VSlotRange-1:0][CtuColBits-1:0] v_content_strip_q;
+  logic [VSlotRange-1:0][CtuRowBits-1:0] v_content_ctu_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_on_q <= 1'b0;
+      release_seen_q <= 1'b0;
+      search_x_q <= '0;
+      search_y_q <= '0;
+      h_content_q <= '0;
+      h_content_strip_q <= '0;
+      h_content_ctu_y_q <= '0;
+      v_owner_strip_q <= '0;
+      v_owner_ctu_y_q <= '0;
+      v_content_q <= '0;
+      v_content_strip_q <= '0;
+      v_content_ctu_y_q <= '0;
+    end else if (job_start_i) begin
+      search_on_q <= 1'b0;
+      release_seen_q <= 1'b0;
+      h_content_q <= '0;
+      v_content_q <= '0;
+    end else begin
+      if (abort_i) begin
+        search_on_q <= 1'b0;
+        release_seen_q <= 1'b0;
+      end else if (cmd_valid_i && cmd_ready_o && cmd_i.op == ArrTranspose) begin
+        search_on_q <= 1'b1;
+        release_seen_q <= 1'b0;
+        search_x_q <= cmd_i.ctu_x;
+        search_y_q <= cmd_i.ctu_y;
+      end else if (release_ctu) begin
+        release_seen_q <= 1'b1;
+      end else if (release_seen_q && !pipe_busy) begin
+        search_on_q <= 1'b0;
+        release_seen_q <= 1'b0;
+      end
+      if (h_valid) begin
+        h_content_q[h_slot] <= 1'b1;
+        h_content_strip_q[h_slot] <= h_strip;
+        h_content_ctu_y_q[h_slot] <= h_ctu_y;
+      end
+      if (v_alloc) begin
+        v_owner_strip_q[v_alloc_slot] <= v_alloc_strip;
+        v_owner_ctu_y_q[v_alloc_slot] <= v_alloc_ctu_y;
+      end
+      if (v_write) begin
+        v_content_q[v_write_slot] <= 1'b1;
+        v_content_strip_q[v_write_slot] <= v_owner_strip_q[v_write_slot];
+        v_content_ctu_y_q[v_write_slot] <= v_owner_ctu_y_q[v_write_slot];
+      end
+    end
+  end
+
+  function automatic logic held(logic [CtuColBits-1:0] strip, logic [CtuRowBits-1:0] ctu_y);
+    return search_on_q && ctu_y == search_y_q && int'(strip) + int'(Side) >= int'(search_x_q) &&
+        int'(strip) <= int'(search_x_q) + int'(Side);
+  endfunction
+
+  a_h_write_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   h_valid && h_content_q[h_slot] && (h_content_strip_q[h_slot] != h_strip ||
+                   h_content_ctu_y_q[h_slot] != h_ctu_y) |->
+                   !held(
+      h_content_strip_q[h_slot], h_content_ctu_y_q[h_slot]
+  ))
+  else
+    $error(
+        "tme_hv lane %0d: H slot %0d written while strip %0d of CTU row %0d is searched",
+        Lane,
+        h_slot,
+        h_content_strip_q[h_slot],
+        h_content_ctu_y_q[h_slot]
+    );
+
+  a_v_write_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   v_write && v_content_q[v_write_slot] &&
+                   (v_content_strip_q[v_write_slot] != v_owner_strip_q[v_write_slot] ||
+                    v_content_ctu_y_q[v_write_slot] != v_owner_ctu_y_q[v_write_slot]) |->
+                   !held(
+      v_content_strip_q[v_write_slot], v_content_ctu_y_q[v_write_slot]
+  ))
+  else
+    $error(
+        "tme_hv lane %0d: V slot %0d written while strip %0d of CTU row %0d is searched",
+        Lane,
+        v_write_slot,
+        v_content_strip_q[v_write_slot],
+        v_content_ctu_y_q[v_write_slot]
+    );
+
   a_pass_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    arr_valid && arr.eval |-> !(out_valid_q && out_pass_q != 2'(Passes - 1)))

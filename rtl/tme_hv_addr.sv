@@ -24,22 +24,22 @@ module tme_hv_addr
     input  uop_t issue_i,
     output logic busy_o,
 
-    output logic        addr_valid_o,
-    output uop_t        addr_o,
-    output logic        h_read_o,
-    output logic [ 7:0] h_row_a_o,
-    output logic [ 7:0] h_row_b_o,
-    output logic [ 5:0] h_strip_a_o,
-    output logic [ 5:0] h_strip_b_o,
-    output logic [ 6:0] h_rotate_o,
-    output logic [ 5:0] h_left_o,
-    output logic [ 5:0] h_right_o,
-    output logic [ 6:0] h_edge_o,
-    output logic        v_read_o,
-    output logic [11:0] v_col_a_o,
-    output logic [11:0] v_col_b_o,
-    output logic [ 2:0] v_block_o,
-    output logic [ 4:0] v_rotate_o,
+    output logic                  addr_valid_o,
+    output uop_t                  addr_o,
+    output logic                  h_read_o,
+    output logic [           7:0] h_row_a_o,
+    output logic [           7:0] h_row_b_o,
+    output logic [CtuColBits-1:0] h_strip_a_o,
+    output logic [CtuColBits-1:0] h_strip_b_o,
+    output logic [           6:0] h_rotate_o,
+    output logic [           5:0] h_left_o,
+    output logic [           5:0] h_right_o,
+    output logic [           6:0] h_edge_o,
+    output logic                  v_read_o,
+    output logic [ WidthBits-2:0] v_col_a_o,
+    output logic [ WidthBits-2:0] v_col_b_o,
+    output logic [           2:0] v_block_o,
+    output logic [           4:0] v_rotate_o,
 
     output logic arr_valid_o,
     output uop_t arr_o
@@ -53,10 +53,14 @@ module tme_hv_addr
     return value;
   endfunction
 
-  function automatic logic [5:0] clamp_strip(logic signed [7:0] strip, logic [6:0] last);
+  // A strip index reaches Side past the last strip of a picture of 128 strips, so it takes 9 bits
+  localparam int unsigned StripBits = CtuColBits + 2;
+
+  function automatic logic [CtuColBits-1:0] clamp_strip(logic signed [StripBits-1:0] strip,
+                                                        logic [CtuColBits-1:0] last);
     if (strip < 0) return '0;
-    if (strip > signed'({1'b0, last})) return last[5:0];
-    return strip[5:0];
+    if (strip > signed'(StripBits'(last))) return last;
+    return strip[CtuColBits-1:0];
   endfunction
 
   logic issue_valid_q;
@@ -71,12 +75,12 @@ module tme_hv_addr
   // Clamp stage results
   coord_t row_a_q;
   coord_t row_b_q;
-  logic signed [7:0] strip_q;
+  logic signed [StripBits-1:0] strip_q;
   logic need_b_q;
   coord_t left_gap_q;
   coord_t right_gap_q;
-  logic [11:0] col_a_q;
-  logic [11:0] col_b_q;
+  logic [WidthBits-2:0] col_a_q;
+  logic [WidthBits-2:0] col_b_q;
   coord_t v_row_q;
 
   // Address stage results
@@ -84,14 +88,14 @@ module tme_hv_addr
   logic v_read_q;
   logic [7:0] h_row_a_q;
   logic [7:0] h_row_b_q;
-  logic [5:0] h_strip_a_q;
-  logic [5:0] h_strip_b_q;
+  logic [CtuColBits-1:0] h_strip_a_q;
+  logic [CtuColBits-1:0] h_strip_b_q;
   logic [6:0] h_rotate_q;
   logic [5:0] h_left_q;
   logic [5:0] h_right_q;
   logic [6:0] h_edge_q;
-  logic [11:0] v_col_a_q;
-  logic [11:0] v_col_b_q;
+  logic [WidthBits-2:0] v_col_a_q;
+  logic [WidthBits-2:0] v_col_b_q;
   logic [2:0] v_block_q;
   logic [4:0] v_rotate_q;
 
@@ -126,18 +130,18 @@ module tme_hv_addr
     clamp_q <= issue_q;
     row_a_q <= clamp(issue_q.y, last_row_i);
     row_b_q <= clamp(issue_q.y_b, last_row_i);
-    strip_q <= 8'(issue_q.x >>> 6);
+    strip_q <= StripBits'(issue_q.x >>> 6);
     need_b_q <= issue_q.decimate ? issue_q.x[5:0] >= 6'd2 : issue_q.x[5:0] >= 6'd33;
     left_gap_q <= -issue_q.x;
     right_gap_q <= last_col_i - issue_q.x;
-    col_a_q <= 12'(clamp(issue_q.x, last_col_i));
-    col_b_q <= 12'(clamp(issue_q.x_b, last_col_i));
+    col_a_q <= (WidthBits - 1)'(clamp(issue_q.x, last_col_i));
+    col_b_q <= (WidthBits - 1)'(clamp(issue_q.x_b, last_col_i));
     v_row_q <= issue_q.y - base_row;
   end
 
   // Address stage
   coord_t clamp_base_row;
-  logic [5:0] strip_a;
+  logic [CtuColBits-1:0] strip_a;
   coord_t left_count;
   coord_t right_count;
 
@@ -174,11 +178,11 @@ module tme_hv_addr
       h_edge_q    <= '0;
     end else begin
       h_strip_a_q <= strip_a;
-      h_strip_b_q <= need_b_q ? clamp_strip(strip_q + 8'sd1, last_strip_i) : strip_a;
+      h_strip_b_q <= need_b_q ? clamp_strip(strip_q + 1'b1, last_strip_i) : strip_a;
       h_rotate_q  <= (strip_q < 0) ? clamp_q.x[6:0] : {1'b0, clamp_q.x[5:0]};
       h_left_q    <= 6'(left_count);
       h_right_q   <= 6'(right_count);
-      h_edge_q    <= {7'(strip_a) != last_strip_i, last_col_i[5:0]};
+      h_edge_q    <= {strip_a != last_strip_i, last_col_i[5:0]};
     end
   end
 

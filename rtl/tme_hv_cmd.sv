@@ -2,7 +2,9 @@
 //
 // Commands from the sequencer are decoded here and broken into micro-ops, one a cycle. A reload
 // issues its 32 rows as the source block arrives, a shift issues one micro-op, and a
-// transposition walks the blocks of each new strip and allocates its V slots as it goes.
+// transposition walks the blocks of each new strip and allocates its V slots as it goes. The
+// first CTU of a tile row transposes every strip of its search window that lies in the picture,
+// and every other CTU the strip Side columns to its right.
 module tme_hv_cmd
   import tme_pkg::*;
   import tme_hv_pkg::*;
@@ -14,23 +16,24 @@ module tme_hv_cmd
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       job_start_i,
-    input logic       abort_i,
-    input logic [6:0] ctu_cols_i,
+    input logic                       job_start_i,
+    input logic                       abort_i,
+    input logic [CtuColCountBits-1:0] ctu_cols_i,
+    input logic [     CtuColBits-1:0] tile_first_i,
 
     input  logic     cmd_valid_i,
     output logic     cmd_ready_o,
     input  arr_cmd_t cmd_i,
 
-    output logic [5:0] find_ctu_x_o,
-    output logic [5:0] find_ctu_y_o,
-    input  logic       find_ready_i,
-    input  logic       find_buffer_i,
-    output logic       release_o,
+    output logic [CtuColBits-1:0] find_ctu_x_o,
+    output logic [CtuRowBits-1:0] find_ctu_y_o,
+    input  logic                  find_ready_i,
+    input  logic                  find_buffer_i,
+    output logic                  release_o,
 
     output logic                          v_alloc_o,
-    output logic [                   5:0] v_alloc_strip_o,
-    output logic [                   5:0] v_alloc_ctu_y_o,
+    output logic [        CtuColBits-1:0] v_alloc_strip_o,
+    output logic [        CtuRowBits-1:0] v_alloc_ctu_y_o,
     input  logic [$clog2(Cfg.VSlots)-1:0] v_alloc_slot_i,
 
     input  logic pipe_busy_i,
@@ -59,8 +62,8 @@ module tme_hv_cmd
   coord_t pos_y_q;
   logic decimate_q;
   unit_e unit_q;
-  logic [5:0] ctu_x_q;
-  logic [5:0] ctu_y_q;
+  logic [CtuColBits-1:0] ctu_x_q;
+  logic [CtuRowBits-1:0] ctu_y_q;
   logic buffer_q;
   logic eval_q;
   cand_tag_t tag_q;
@@ -68,7 +71,7 @@ module tme_hv_cmd
   coord_t reload_y_q;
   logic [1:0] hold_q;
 
-  logic [5:0] tr_strip_q;
+  logic [CtuColBits-1:0] tr_strip_q;
   logic [2:0] tr_count_q;
   logic [3:0] tr_block_q;
   logic [4:0] tr_cycle_q;
@@ -91,8 +94,16 @@ module tme_hv_cmd
   coord_t cmd_origin_y;
   logic cmd_qx;
   logic cmd_qy;
-  logic [5:0] tr_first;
+  logic [CtuColBits-1:0] tr_first;
   logic [2:0] tr_count;
+
+  localparam int unsigned SpanBits = CtuColBits + 2;
+
+  logic [SpanBits-1:0] tr_low;
+  logic [SpanBits-1:0] tr_high;
+  logic [SpanBits-1:0] tr_last;
+  logic [SpanBits-1:0] tr_start;
+  logic [SpanBits-1:0] tr_end;
 
   always_comb begin
     cmd_qx = cmd_i.tag.unit == UnitQ1 || cmd_i.tag.unit == UnitQ3;
@@ -108,13 +119,14 @@ module tme_hv_cmd
       default: cmd_move = 3'd4;
     endcase
 
-    if (cmd_i.ctu_x == '0) begin
-      tr_first = '0;
-      tr_count = (ctu_cols_i > 7'(Side)) ? 3'(Side + 1) : 3'(ctu_cols_i);
-    end else begin
-      tr_first = 6'(cmd_i.ctu_x) + 6'(Side);
-      tr_count = (7'(cmd_i.ctu_x) + 7'(Side) < ctu_cols_i) ? 3'd1 : 3'd0;
-    end
+    tr_last = SpanBits'(ctu_cols_i) - 1'b1;
+    tr_low = (cmd_i.ctu_x == tile_first_i) ? SpanBits'(cmd_i.ctu_x) - SpanBits'(Side) :
+        SpanBits'(cmd_i.ctu_x) + SpanBits'(Side);
+    tr_high = SpanBits'(cmd_i.ctu_x) + SpanBits'(Side);
+    tr_start = tr_low[SpanBits-1] ? '0 : tr_low;
+    tr_end = (tr_high > tr_last) ? tr_last : tr_high;
+    tr_first = CtuColBits'(tr_start);
+    tr_count = (tr_start <= tr_end) ? 3'(tr_end - tr_start + 1'b1) : 3'd0;
   end
 
   // Position after a shift, and the new rows or columns
@@ -137,8 +149,8 @@ module tme_hv_cmd
   end
 
   // Micro-op issue_o
-  assign find_ctu_x_o = (state_q == StIdle) ? 6'(cmd_i.ctu_x) : ctu_x_q;
-  assign find_ctu_y_o = (state_q == StIdle) ? 6'(cmd_i.ctu_y) : ctu_y_q;
+  assign find_ctu_x_o = (state_q == StIdle) ? cmd_i.ctu_x : ctu_x_q;
+  assign find_ctu_y_o = (state_q == StIdle) ? cmd_i.ctu_y : ctu_y_q;
 
   always_comb begin
     issue_o = '0;
@@ -161,7 +173,7 @@ module tme_hv_cmd
               issue_o.decimate = cmd_decimate;
               issue_o.x = cmd_origin_x;
               issue_o.y = cmd_origin_y;
-              issue_o.ctu_y = 6'(cmd_i.ctu_y);
+              issue_o.ctu_y = cmd_i.ctu_y;
               issue_o.tag = cmd_i.tag;
               issue_o.load = 1'b1;
               issue_o.load_buffer = find_buffer_i;
@@ -283,8 +295,8 @@ module tme_hv_cmd
                 reload_y_q <= cmd_origin_y + (cmd_decimate ? coord_t'(2) : coord_t'(1));
                 decimate_q <= cmd_decimate;
                 unit_q <= cmd_i.tag.unit;
-                ctu_x_q <= 6'(cmd_i.ctu_x);
-                ctu_y_q <= 6'(cmd_i.ctu_y);
+                ctu_x_q <= cmd_i.ctu_x;
+                ctu_y_q <= cmd_i.ctu_y;
                 buffer_q <= find_buffer_i;
                 eval_q <= cmd_i.eval;
                 tag_q <= cmd_i.tag;
@@ -300,8 +312,8 @@ module tme_hv_cmd
                 end
               end
               ArrTranspose: begin
-                ctu_x_q <= 6'(cmd_i.ctu_x);
-                ctu_y_q <= 6'(cmd_i.ctu_y);
+                ctu_x_q <= cmd_i.ctu_x;
+                ctu_y_q <= cmd_i.ctu_y;
                 if (tr_count != '0) begin
                   state_q <= StTranspose;
                   tr_strip_q <= tr_first;
@@ -376,20 +388,20 @@ module tme_hv_cmd
   end
 
   assign release_o = accept && cmd_i.op == ArrRelease;
-  assign v_alloc_ctu_y_o = cmd_ready_o ? 6'(cmd_i.ctu_y) : ctu_y_q;
+  assign v_alloc_ctu_y_o = cmd_ready_o ? cmd_i.ctu_y : ctu_y_q;
 
   // Checks
   a_eval_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept && cmd_i.op == ArrShift && cmd_i.eval |->
                    shift_x == cmd_origin_x && shift_y == cmd_origin_y &&
-                   cmd_i.tag.unit == unit_q && cmd_i.ctu_x == 7'(ctu_x_q) && cmd_i.ctu_y == 7'(ctu_y_q))
+                   cmd_i.tag.unit == unit_q && cmd_i.ctu_x == ctu_x_q && cmd_i.ctu_y == ctu_y_q)
   else $error("tme_hv lane %0d: evaluated shift ends away from its candidate", Lane);
 
   a_shift_after_reload :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accept && cmd_i.op == ArrShift |-> cmd_i.ctu_x == 7'(ctu_x_q) &&
-                   cmd_i.ctu_y == 7'(ctu_y_q))
+                   accept && cmd_i.op == ArrShift |-> cmd_i.ctu_x == ctu_x_q &&
+                   cmd_i.ctu_y == ctu_y_q)
   else $error("tme_hv lane %0d: shift of a CTU that was not reloaded", Lane);
 
   a_cmd_stable :

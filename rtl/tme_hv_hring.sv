@@ -16,27 +16,27 @@ module tme_hv_hring
     input logic job_start_i,
 
     // Row write from the beat intake
-    input logic                                wr_valid_i,
-    input logic [ SlotBits-1:0]                wr_slot_i,
-    input logic [          7:0]                wr_row_i,
-    input logic [          5:0]                wr_strip_i,
-    input logic [          5:0]                wr_ctu_y_i,
-    input logic [StripCols-1:0][TruncBits-1:0] wr_data_i,
+    input logic                                 wr_valid_i,
+    input logic [  SlotBits-1:0]                wr_slot_i,
+    input logic [           7:0]                wr_row_i,
+    input logic [CtuColBits-1:0]                wr_strip_i,
+    input logic [CtuRowBits-1:0]                wr_ctu_y_i,
+    input logic [ StripCols-1:0][TruncBits-1:0] wr_data_i,
 
     // Row read: rows a and b (b only with two_i) of strips a and b, where b is
     // the strip right of a or a again at the picture edge
-    input logic       rd_valid_i,
-    input logic       rd_two_i,
-    input logic [5:0] rd_ctu_y_i,
-    input logic [5:0] rd_strip_a_i,
-    input logic [5:0] rd_strip_b_i,
-    input logic [7:0] rd_row_a_i,
-    input logic [7:0] rd_row_b_i,
-    input logic [6:0] rd_rotate_i,
-    input logic       rd_decimate_i,
-    input logic [5:0] rd_left_i,
-    input logic [5:0] rd_right_i,
-    input logic [6:0] rd_edge_i,
+    input logic                  rd_valid_i,
+    input logic                  rd_two_i,
+    input logic [CtuRowBits-1:0] rd_ctu_y_i,
+    input logic [CtuColBits-1:0] rd_strip_a_i,
+    input logic [CtuColBits-1:0] rd_strip_b_i,
+    input logic [           7:0] rd_row_a_i,
+    input logic [           7:0] rd_row_b_i,
+    input logic [           6:0] rd_rotate_i,
+    input logic                  rd_decimate_i,
+    input logic [           5:0] rd_left_i,
+    input logic [           5:0] rd_right_i,
+    input logic [           6:0] rd_edge_i,
 
     // Three cycles after the read
     output logic [Dim-1:0][TruncBits-1:0] line_a_o,
@@ -78,8 +78,8 @@ module tme_hv_hring
 
   // Slot table
   logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0][5:0] slot_strip_q;
-  logic [Slots-1:0][5:0] slot_ctu_y_q;
+  logic [Slots-1:0][CtuColBits-1:0] slot_strip_q;
+  logic [Slots-1:0][CtuRowBits-1:0] slot_ctu_y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

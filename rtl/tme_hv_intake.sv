@@ -6,30 +6,30 @@ module tme_hv_intake
     parameter tme_cfg_t Cfg = TmeCfgSmall,
     localparam int unsigned SlotBits = $clog2(Cfg.HSlots)
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [12:0] width_i,
-    input logic        bit10_i,
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [WidthBits-1:0] width_i,
+    input logic                 bit10_i,
 
     input logic     beat_valid_i,
     input hv_beat_t beat_i,
 
     // Source row, padded at the right picture edge
-    output logic                              src_valid_o,
-    output logic                              src_buffer_o,
-    output logic [        5:0]                src_row_o,
-    output logic                              src_last_o,
-    output logic [        5:0]                src_ctu_x_o,
-    output logic [        5:0]                src_ctu_y_o,
-    output logic [CtuSize-1:0][TruncBits-1:0] src_data_o,
+    output logic                                 src_valid_o,
+    output logic                                 src_buffer_o,
+    output logic [           5:0]                src_row_o,
+    output logic                                 src_last_o,
+    output logic [CtuColBits-1:0]                src_ctu_x_o,
+    output logic [CtuRowBits-1:0]                src_ctu_y_o,
+    output logic [   CtuSize-1:0][TruncBits-1:0] src_data_o,
 
     // Strip row inside the H rows
-    output logic                                h_valid_o,
-    output logic [ SlotBits-1:0]                h_slot_o,
-    output logic [          7:0]                h_row_o,
-    output logic [          5:0]                h_strip_o,
-    output logic [          5:0]                h_ctu_y_o,
-    output logic [StripCols-1:0][TruncBits-1:0] h_data_o
+    output logic                                 h_valid_o,
+    output logic [  SlotBits-1:0]                h_slot_o,
+    output logic [           7:0]                h_row_o,
+    output logic [CtuColBits-1:0]                h_strip_o,
+    output logic [CtuRowBits-1:0]                h_ctu_y_o,
+    output logic [ StripCols-1:0][TruncBits-1:0] h_data_o
 );
 
   localparam int unsigned BusBytes = Cfg.AxiDataBits / 8;
@@ -106,13 +106,13 @@ module tme_hv_intake
   logic src_buffer_q;
   logic [5:0] src_row_number_q;
   logic src_last_q;
-  logic [5:0] src_ctu_x_q;
-  logic [5:0] src_ctu_y_q;
+  logic [CtuColBits-1:0] src_ctu_x_q;
+  logic [CtuRowBits-1:0] src_ctu_y_q;
   row_t src_full_q;
   logic [6:0] src_cols_q;
-  logic [12:0] cols_left;
+  logic [WidthBits-1:0] cols_left;
 
-  assign cols_left = width_i - {beat_q.ctu_x, 6'd0};
+  assign cols_left = width_i - WidthBits'({beat_q.ctu_x, 6'd0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,10 +129,10 @@ module tme_hv_intake
       src_buffer_q <= beat_q.slot[0];
       src_row_number_q <= beat_q.row[5:0];
       src_last_q <= beat_q.last;
-      src_ctu_x_q <= 6'(beat_q.ctu_x);
-      src_ctu_y_q <= 6'(beat_q.ctu_y);
+      src_ctu_x_q <= beat_q.ctu_x;
+      src_ctu_y_q <= beat_q.ctu_y;
       src_full_q <= src_merged;
-      src_cols_q <= (cols_left > 13'(CtuSize)) ? 7'(CtuSize) : cols_left[6:0];
+      src_cols_q <= (cols_left > WidthBits'(CtuSize)) ? 7'(CtuSize) : cols_left[6:0];
     end
     src_buffer_o <= src_buffer_q;
     src_row_o <= src_row_number_q;
@@ -163,8 +163,8 @@ module tme_hv_intake
     if (strip_beat && beat_q.row_end) begin
       h_slot_o  <= beat_q.slot[SlotBits-1:0];
       h_row_o   <= h_row;
-      h_strip_o <= 6'(beat_q.strip);
-      h_ctu_y_o <= 6'(beat_q.ctu_y);
+      h_strip_o <= beat_q.strip;
+      h_ctu_y_o <= beat_q.ctu_y;
       h_data_o  <= strip_merged;
     end
   end

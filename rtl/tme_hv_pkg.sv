@@ -1,7 +1,7 @@
 // Coordinates and micro-op kinds of the H/V unit and its stages
 package tme_hv_pkg;
 
-  localparam int unsigned CoordBits = 14;
+  localparam int unsigned CoordBits = 15;
 
   typedef logic signed [CoordBits-1:0] coord_t;
 

@@ -13,24 +13,24 @@ module tme_hv_src
     input logic job_start_i,
 
     // Row write from the beat intake, right edge already padded
-    input logic                              wr_valid_i,
-    input logic                              wr_buffer_i,
-    input logic [        5:0]                wr_row_i,
-    input logic                              wr_last_i,
-    input logic [        5:0]                wr_ctu_x_i,
-    input logic [        5:0]                wr_ctu_y_i,
-    input logic [CtuSize-1:0][TruncBits-1:0] wr_data_i,
+    input logic                                 wr_valid_i,
+    input logic                                 wr_buffer_i,
+    input logic [           5:0]                wr_row_i,
+    input logic                                 wr_last_i,
+    input logic [CtuColBits-1:0]                wr_ctu_x_i,
+    input logic [CtuRowBits-1:0]                wr_ctu_y_i,
+    input logic [   CtuSize-1:0][TruncBits-1:0] wr_data_i,
 
     // Which buffer holds a CTU, and whether it is complete
-    input  logic [5:0] find_ctu_x_i,
-    input  logic [5:0] find_ctu_y_i,
-    output logic       find_ready_o,
-    output logic       find_buffer_o,
+    input  logic [CtuColBits-1:0] find_ctu_x_i,
+    input  logic [CtuRowBits-1:0] find_ctu_y_i,
+    output logic                  find_ready_o,
+    output logic                  find_buffer_o,
 
     // The search of a CTU is over
-    input logic       release_i,
-    input logic [5:0] release_ctu_x_i,
-    input logic [5:0] release_ctu_y_i,
+    input logic                  release_i,
+    input logic [CtuColBits-1:0] release_ctu_x_i,
+    input logic [CtuRowBits-1:0] release_ctu_y_i,
 
     // Block row load, shifted into the block three cycles later
     input logic       load_valid_i,
@@ -58,8 +58,8 @@ module tme_hv_src
   logic [Buffers-1:0] held_q;
   logic [Buffers-1:0] busy_q;
   logic [Buffers-1:0] complete_q;
-  logic [Buffers-1:0][5:0] ctu_x_q;
-  logic [Buffers-1:0][5:0] ctu_y_q;
+  logic [Buffers-1:0][CtuColBits-1:0] ctu_x_q;
+  logic [Buffers-1:0][CtuRowBits-1:0] ctu_y_q;
   logic [Buffers-1:0] fill_q;
   logic [Buffers-1:0][5:0] fill_row_q;
   row_t [Buffers-1:0] fill_data_q;

@@ -16,10 +16,10 @@ module tme_hv_vring
     input logic job_start_i,
 
     // Slot for the next strip to transpose
-    input  logic                alloc_i,
-    input  logic [         5:0] alloc_strip_i,
-    input  logic [         5:0] alloc_ctu_y_i,
-    output logic [SlotBits-1:0] alloc_slot_o,
+    input  logic                  alloc_i,
+    input  logic [CtuColBits-1:0] alloc_strip_i,
+    input  logic [CtuRowBits-1:0] alloc_ctu_y_i,
+    output logic [  SlotBits-1:0] alloc_slot_o,
 
     // Column pair write from the transposition
     input logic                                        wr_valid_i,
@@ -30,14 +30,14 @@ module tme_hv_vring
 
     // Column read: picture columns a and b (b only with two_i), rows from the
     // top of block rd_block_i plus rd_rotate_i
-    input logic        rd_valid_i,
-    input logic        rd_two_i,
-    input logic [ 5:0] rd_ctu_y_i,
-    input logic [11:0] rd_col_a_i,
-    input logic [11:0] rd_col_b_i,
-    input logic [ 2:0] rd_block_i,
-    input logic [ 4:0] rd_rotate_i,
-    input logic        rd_decimate_i,
+    input logic                  rd_valid_i,
+    input logic                  rd_two_i,
+    input logic [CtuRowBits-1:0] rd_ctu_y_i,
+    input logic [ WidthBits-2:0] rd_col_a_i,
+    input logic [ WidthBits-2:0] rd_col_b_i,
+    input logic [           2:0] rd_block_i,
+    input logic [           4:0] rd_rotate_i,
+    input logic                  rd_decimate_i,
 
     // Three cycles after the read
     output logic [Dim-1:0][TruncBits-1:0] line_a_o,
@@ -91,8 +91,8 @@ module tme_hv_vring
 
   // Slot table and allocation
   logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0][5:0] slot_strip_q;
-  logic [Slots-1:0][5:0] slot_ctu_y_q;
+  logic [Slots-1:0][CtuColBits-1:0] slot_strip_q;
+  logic [Slots-1:0][CtuRowBits-1:0] slot_ctu_y_q;
   logic [SlotBits-1:0] next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,9 +134,9 @@ module tme_hv_vring
     upper = '0;
     for (int slot = 0; slot < Slots; slot++) begin
       hit_a[slot] = slot_valid_q[slot] && slot_ctu_y_q[slot] == rd_ctu_y_i &&
-          slot_strip_q[slot] == rd_col_a_i[11:6];
+          slot_strip_q[slot] == rd_col_a_i[WidthBits-2:6];
       hit_b[slot] = slot_valid_q[slot] && slot_ctu_y_q[slot] == rd_ctu_y_i &&
-          slot_strip_q[slot] == rd_col_b_i[11:6];
+          slot_strip_q[slot] == rd_col_b_i[WidthBits-2:6];
     end
     for (int offset = 0; offset < BlockBanks; offset++) begin
       logic [2:0] block;
