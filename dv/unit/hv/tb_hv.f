@@ -2,3 +2,4 @@
 dv/unit/hv/tb_hv.sv
 dv/unit/hv/tb_hv_small.sv
 dv/unit/hv/tb_hv_large.sv
+dv/unit/hv/tb_hv_tile.sv

@@ -1,10 +1,11 @@
 // Unit testbench of tme_hv against a direct model of the array
 module tb_hv #(
-    parameter bit Large = 1'b0
+    parameter bit Large = 1'b0,
+    parameter bit Tile  = 1'b0
 );
   import tme_pkg::*;
 
-  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam tme_cfg_t Cfg = Tile ? TmeCfgTile : Large ? TmeCfgLarge : TmeCfgSmall;
   localparam int Dim = QuarterSize;
   localparam int Passes = Cfg.SadPasses;
   localparam int SadDim = Cfg.SadDim;
@@ -20,6 +21,7 @@ module tb_hv #(
   localparam longint MaxCycles = 4_000_000;
   localparam int MaxReports = 20;
   localparam int MaxCtus = 15;
+  localparam int MaxTileCtus = 80;
 
   typedef logic [TruncBits-1:0] sample_t;
 
@@ -84,13 +86,19 @@ module tb_hv #(
   bit bit10;
   int cols;
   int rows;
+  int tile_first;
+  int tile_last;
+  int tile_cols;
+  int ctus;
   int ref_pic[];
   int src_pic[];
   expect_t expected[$];
   int next_pass = 0;
   int h_next = 0;
   int landed = 0;
-  longint landed_cycle[MaxCtus];
+  longint landed_cycle[MaxTileCtus];
+  int h_strip[HSlots];
+  int h_row[HSlots];
   int searched = 0;
   bit stopping = 1'b0;
 
@@ -107,6 +115,25 @@ module tb_hv #(
   // Model
   function automatic int clip(int value, int low, int high);
     return value < low ? low : value > high ? high : value;
+  endfunction
+
+  // Tile scan, and the strips that a CTU's fetch brings to the H ring: for the first CTU of a
+  // tile row every strip of its search window, for the others the strip Side to the right, all
+  // only inside the picture
+  function automatic int ctu_x_of(int k);
+    return tile_first + k % tile_cols;
+  endfunction
+
+  function automatic int ctu_y_of(int k);
+    return k / tile_cols;
+  endfunction
+
+  function automatic int first_strip(int cx);
+    return (cx == tile_first) ? clip(cx - Side, 0, cols - 1) : cx + Side;
+  endfunction
+
+  function automatic int last_strip(int cx);
+    return (cx + Side < cols) ? cx + Side : cols - 1;
   endfunction
 
   function automatic sample_t truncate(int value);
@@ -149,9 +176,9 @@ module tb_hv #(
     int per_beat = bit10 ? BusBytes / 2 : BusBytes;
     result.kind = kind;
     result.slot = 3'(slot);
-    result.strip = 6'(strip);
-    result.ctu_x = 6'(cx);
-    result.ctu_y = 6'(cy);
+    result.strip = CtuColBits'(strip);
+    result.ctu_x = CtuColBits'(cx);
+    result.ctu_y = CtuRowBits'(cy);
     result.row = 8'(row);
     result.beat = 2'(index);
     result.row_end = row_end;
@@ -177,19 +204,30 @@ module tb_hv #(
     repeat ($urandom_range(3) == 0 ? $urandom_range(1, 3) : 0) @(negedge clk);
   endtask
 
-  // Strips and source of one CTU, interleaved at random. Strip 0 to Side
-  // arrive for the first CTU of a row, strip cx + Side for the others.
-  task automatic send_ctu(int cx, int cy, int buffer);
+  // Strips and source of one CTU, interleaved at random. A strip waits for an H slot that the
+  // search of the CTU before does not read, as the window's ring does.
+  task automatic send_ctu(int k, int cx, int cy, int buffer);
     hv_beat_t strips[$];
     hv_beat_t source[$];
-    int first = (cx == 0) ? 0 : cx + Side;
-    int last = (cx == 0) ? Side : cx + Side;
+    int first = first_strip(cx);
+    int last = last_strip(cx);
     int bytes = bit10 ? 2 : 1;
     int source_rows = (height - 64 * cy < 64) ? height - 64 * cy : 64;
     int source_cols = (width - 64 * cx < 64) ? width - 64 * cx : 64;
     int source_beats = (source_cols * bytes + BusBytes - 1) / BusBytes;
     for (int strip = first; strip <= last && strip < cols; strip++) begin
       int strip_cols = (width - 64 * strip < 64) ? width - 64 * strip : 64;
+      while (k > 0 && searched < k && h_row[h_next] == ctu_y_of(
+          k - 1
+      ) && h_strip[h_next] >= ctu_x_of(
+          k - 1
+      ) - Side && h_strip[h_next] <= ctu_x_of(
+          k - 1
+      ) + Side && !stopping) begin
+        @(negedge clk);
+      end
+      h_strip[h_next] = strip;
+      h_row[h_next]   = cy;
       int strip_beats = (strip_cols * bytes + BusBytes - 1) / BusBytes;
       int top = 64 * cy - RangeY - 3;
       int low = top < 0 ? 0 : top;
@@ -243,9 +281,9 @@ module tb_hv #(
 
   // The window fetches CTU k once the search of CTU k-2 is over
   task automatic fetch_all();
-    for (int ctu = 0; ctu < cols * rows && !stopping; ctu++) begin
+    for (int ctu = 0; ctu < ctus && !stopping; ctu++) begin
       while (searched + 1 < ctu && !stopping) @(negedge clk);
-      send_ctu(ctu % cols, ctu / cols, ctu % 2);
+      send_ctu(ctu, ctu_x_of(ctu), ctu_y_of(ctu), ctu % 2);
       landed_cycle[ctu] = cycle;
       landed = ctu + 1;
     end
@@ -292,8 +330,8 @@ module tb_hv #(
     arr_cmd_t value;
     value = '0;
     value.op = op;
-    value.ctu_x = 6'(cx);
-    value.ctu_y = 6'(cy);
+    value.ctu_x = CtuColBits'(cx);
+    value.ctu_y = CtuRowBits'(cy);
     value.tag.step = 3'($urandom);
     value.tag.drain = 1'($urandom);
     return value;
@@ -355,10 +393,10 @@ module tb_hv #(
   endtask
 
   task automatic search_all();
-    for (int ctu = 0; ctu < cols * rows && !stopping; ctu++) begin
-      int cx = ctu % cols;
-      int cy = ctu / cols;
-      int strips = (cx == 0) ? ((cols > Side) ? Side + 1 : cols) : (cx + Side < cols ? 1 : 0);
+    for (int ctu = 0; ctu < ctus && !stopping; ctu++) begin
+      int cx = ctu_x_of(ctu);
+      int cy = ctu_y_of(ctu);
+      int strips = (first_strip(cx) <= last_strip(cx)) ? last_strip(cx) - first_strip(cx) + 1 : 0;
       int passes = $urandom_range(2, 6);
       bit chained = 1'b0;
       longint start;
@@ -473,30 +511,45 @@ module tb_hv #(
   end
 
   // Jobs
-  task automatic start_job(int new_width, int new_height, bit new_bit10, bit at_once);
+  task automatic start_job(int new_width, int new_height, bit new_bit10, bit at_once, int first = 0,
+                           int count = 0);
     width = new_width;
     height = new_height;
     bit10 = new_bit10;
     cols = (width + 63) / 64;
     rows = (height + 63) / 64;
+    tile_first = first;
+    tile_cols = (count == 0) ? cols - first : count;
+    tile_last = tile_first + tile_cols - 1;
+    ctus = tile_cols * rows;
+    foreach (h_strip[slot]) begin
+      h_strip[slot] = -1;
+      h_row[slot]   = -1;
+    end
     ref_pic = new[width * height];
     src_pic = new[width * height];
     foreach (ref_pic[i]) ref_pic[i] = int'($urandom_range(bit10 ? 1023 : 255));
     foreach (src_pic[i]) src_pic[i] = int'($urandom_range(bit10 ? 1023 : 255));
     job = '0;
-    job.width = 13'(width);
-    job.height = 13'(height);
+    job.width = WidthBits'(width);
+    job.height = HeightBits'(height);
     job.bit10 = bit10;
     job.num_refs = 2'd1;
-    job.ctu_cols = 7'(cols);
-    job.ctu_rows = 6'(rows);
+    job.ctu_cols = CtuColCountBits'(cols);
+    job.ctu_rows = CtuRowCountBits'(rows);
+    job.tile_first_col = CtuColBits'(first);
+    job.tile_col_count = 8'(count);
+    job.tile_cols = CtuColCountBits'(tile_cols);
+    job.tile_last_col = CtuColBits'(tile_last);
+    job.tile_ctus = CtuCountBits'(ctus);
     h_next = 0;
     landed = 0;
     searched = 0;
     stopping = 1'b0;
     expected.delete();
     next_pass = 0;
-    $display("job %0dx%0d, %0d bits", width, height, bit10 ? 10 : 8);
+    $display("job %0dx%0d, %0d bits, tile %0d to %0d", width, height, bit10 ? 10 : 8, tile_first,
+             tile_last);
     if (!at_once) @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);
@@ -505,7 +558,7 @@ module tb_hv #(
 
   // Runs a job to its end, or stops it at a random CTU by abort or reset
   task automatic run_job(end_e how);
-    int stop_ctu = $urandom_range(cols * rows - 1);
+    int stop_ctu = $urandom_range(ctus - 1);
     fork
       fetch_all();
       search_all();
@@ -566,11 +619,44 @@ module tb_hv #(
     run_job(how);
   endtask
 
+  // Tiles at the left, in the middle and at the right, a one-column tile, tiles past CTU column
+  // 64 and at the right edge of a picture 8184 wide, where the windows reach past sample 8191,
+  // a picture of 68 CTU rows, and an abort in a tile
+  task automatic run_tiles();
+    start_job(576, 128, Large, 1'b0, 3, 3);
+    run_job(EndNormal);
+    start_job(576, 128, 1'b0, 1'b0, 0, 4);
+    run_job(EndNormal);
+    start_job(576, 128, Large, 1'b0, 5, 0);
+    run_job(EndNormal);
+    start_job(448, 128, 1'b0, 1'b0, 3, 1);
+    run_job(EndNormal);
+    start_job(8184, 72, Large, 1'b0, 125, 0);
+    run_job(EndNormal);
+    start_job(4864, 128, Large, 1'b0, 66, 2);
+    run_job(EndNormal);
+    start_job(640, 192, 1'b0, 1'b0, 4, 2);
+    run_job(EndAbort);
+    start_job(128, 4352, Large, 1'b0, 1, 1);
+    run_job(EndNormal);
+
+    $display("%0d outputs checked, %0d reloads (%0d at a range edge), %0d strips transposed",
+             checked, reloads, edge_reloads, transposed);
+    if (checked == 0 || transposed == 0 || edge_reloads == 0) begin
+      errors++;
+      $error("a case of the tile plan was not reached");
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  endtask
+
   // Reset starts with an edge, so flops are cleared before the first clock
   initial begin
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    if ($test$plusargs("tiles")) run_tiles();
 
     // Edges first: a narrow picture, a one-CTU picture, the 56-row bottom of
     // 1080 lines and a picture wider than the H ring

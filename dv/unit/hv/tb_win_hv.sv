@@ -1,11 +1,12 @@
 // Fetch stage and H/V lanes together, against a memory model and a direct
 // model of the reads, tokens, marks and arrays
 module tb_win_hv #(
-    parameter bit Large = 1'b0
+    parameter bit Large = 1'b0,
+    parameter bit Tile  = 1'b0
 );
   import tme_pkg::*;
 
-  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam tme_cfg_t Cfg = Tile ? TmeCfgTile : Large ? TmeCfgLarge : TmeCfgSmall;
   localparam int Lanes = Cfg.Lanes;
   localparam int Passes = Cfg.SadPasses;
   localparam int SadDim = Cfg.SadDim;
@@ -18,6 +19,9 @@ module tb_win_hv #(
   localparam int MaxReports = 30;
   localparam int TokenDepth = 2;
   localparam int OutputWait = 100;
+  localparam int Reach = Side + 1;
+  localparam int RingWait = 20_000;
+  localparam int WindowReads = 24;
 
   localparam logic [31:0] SrcBase = 32'h1000_0000;
   localparam logic [31:0] RefBase0 = 32'h2000_0000;
@@ -70,6 +74,15 @@ module tb_win_hv #(
   logic [Lanes-1:0][Cfg.FmeRate/64-1:0][7:0][Cfg.SampleBits-1:0] src_data;
   logic window_done = 1'b0;
   logic idle;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] ref_next_en = '0;
+  logic signed [Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] ref_next_x = '0;
+  logic signed [Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] ref_next_y = '0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] ref_en = '0;
+  logic signed [Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] ref_x = '0;
+  logic signed [Lanes-1:0][Cfg.FmeRate/64-1:0][13:0] ref_y = '0;
+  logic [Lanes-1:0][CtuRowBits-1:0] ref_ctu_y = '0;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0] ref_gnt;
+  logic [Lanes-1:0][Cfg.FmeRate/64-1:0][15:0][Cfg.SampleBits-1:0] ref_data;
 
   logic [Lanes-1:0] cmd_valid = '0;
   logic [Lanes-1:0] cmd_ready;
@@ -103,15 +116,15 @@ module tb_win_hv #(
       .search_done_i    (search_done),
       .refine_done_i    (window_done),
       .window_done_i    (window_done),
-      .fme_next_en_i    ('0),
-      .fme_next_x_i     ('0),
-      .fme_next_y_i     ('0),
-      .fme_ref_en_i     ('0),
-      .fme_ref_x_i      ('0),
-      .fme_ref_y_i      ('0),
-      .fme_ctu_y_i      ('0),
-      .fme_ref_gnt_o    (),
-      .fme_ref_data_o   (),
+      .fme_next_en_i    (ref_next_en),
+      .fme_next_x_i     (ref_next_x),
+      .fme_next_y_i     (ref_next_y),
+      .fme_ref_en_i     (ref_en),
+      .fme_ref_x_i      (ref_x),
+      .fme_ref_y_i      (ref_y),
+      .fme_ctu_y_i      (ref_ctu_y),
+      .fme_ref_gnt_o    (ref_gnt),
+      .fme_ref_data_o   (ref_data),
       .fme_src_next_en_i(src_next_en),
       .fme_src_next_y_i (src_next_y),
       .fme_src_en_i     (src_en),
@@ -161,6 +174,11 @@ module tb_win_hv #(
   bit temporal;
   int cols;
   int rows;
+  int tile_first;
+  int tile_last;
+  int tile_cols;
+  int ctus;
+  bit tile_job;
   int block_cols;
   int block_rows;
   int bps;
@@ -184,6 +202,19 @@ module tb_win_hv #(
 
   function automatic int max2(int a, int b);
     return a > b ? a : b;
+  endfunction
+
+  // Tile scan: the k-th CTU of the job and its index in the picture
+  function automatic int ctu_x_of(int k);
+    return tile_first + k % tile_cols;
+  endfunction
+
+  function automatic int ctu_y_of(int k);
+    return k / tile_cols;
+  endfunction
+
+  function automatic int picture_index(int k);
+    return ctu_y_of(k) * cols + ctu_x_of(k);
   endfunction
 
   function automatic int stride_for(int bytes);
@@ -252,7 +283,7 @@ module tb_win_hv #(
     foreach (expected_reads[stream]) expected_reads[stream].delete();
     reads_left = 0;
     for (int cy = 0; cy < rows; cy++) begin
-      for (int cx = 0; cx < cols; cx++) begin
+      for (int cx = tile_first; cx <= tile_last; cx++) begin
         read_t value;
         int cols_in = min2(64, width - 64 * cx);
         value = '{KindQp, cx, cy, 0, 0, 1};
@@ -268,8 +299,13 @@ module tb_win_hv #(
           end
         end
       end
+      // The tile's windows reach Reach strips past its edges, inside the picture
       for (int lane = 0; lane < refs; lane++) begin
-        for (int strip = 0; strip < cols; strip++) begin
+        for (
+            int strip = max2(0, tile_first - Reach);
+            strip <= min2(cols - 1, tile_last + Reach);
+            strip++
+        ) begin
           int strip_cols = min2(64, width - 64 * strip);
           for (
               int y = max2(0, 64 * cy - RangeY - 3);
@@ -402,23 +438,23 @@ module tb_win_hv #(
         int cy;
         fetch_info_t want;
         k = tokens_seen;
-        cx = k % cols;
-        cy = k / cols;
+        cx = ctu_x_of(k);
+        cy = ctu_y_of(k);
         want = '0;
-        want.token.ctu_x = 6'(cx);
-        want.token.ctu_y = 6'(cy);
-        want.token.last_col = cx == cols - 1;
+        want.token.ctu_x = CtuColBits'(cx);
+        want.token.ctu_y = CtuRowBits'(cy);
+        want.token.last_col = cx == tile_last;
         want.token.last_row = cy == rows - 1;
-        want.token.src_err = src_err[k];
-        want.token.field_err = field_err[k];
+        want.token.src_err = src_err[picture_index(k)];
+        want.token.field_err = field_err[picture_index(k)];
         want.token.strip_err = window_err(cx, cy, Side);
-        want.qp = src_err[k] ? fetch.qp : 6'(min2(qp_map[k], 51));
+        want.qp = src_err[picture_index(k)] ? fetch.qp : 6'(min2(qp_map[picture_index(k)], 51));
         want.temporal[UnitD] = temporal_entry(4 * cx + 2, 4 * cy + 2);
         want.temporal[UnitQ0] = temporal_entry(4 * cx + 1, 4 * cy + 1);
         want.temporal[UnitQ1] = temporal_entry(4 * cx + 3, 4 * cy + 1);
         want.temporal[UnitQ2] = temporal_entry(4 * cx + 1, 4 * cy + 3);
         want.temporal[UnitQ3] = temporal_entry(4 * cx + 3, 4 * cy + 3);
-        if (field_err[k]) want.temporal = fetch.temporal;
+        if (field_err[picture_index(k)]) want.temporal = fetch.temporal;
         for (int unit = 0; unit < NumUnits; unit++) begin
           for (int list = 0; list < 2; list++) begin
             if (!want.temporal[unit].valid[list]) begin
@@ -443,12 +479,12 @@ module tb_win_hv #(
         int cy;
         mark_t want;
         k = marks_seen;
-        cx = k % cols;
-        cy = k / cols;
-        want.ctu_x = 6'(cx);
-        want.ctu_y = 6'(cy);
-        want.src_err = src_err[k];
-        want.field_err = field_err[k];
+        cx = ctu_x_of(k);
+        cy = ctu_y_of(k);
+        want.ctu_x = CtuColBits'(cx);
+        want.ctu_y = CtuRowBits'(cy);
+        want.src_err = src_err[picture_index(k)];
+        want.field_err = field_err[picture_index(k)];
         want.strip_err = window_err(cx, cy, Side + 1);
         want.marked = want.src_err || want.field_err || want.strip_err;
         if (mark !== want) begin
@@ -493,8 +529,8 @@ module tb_win_hv #(
 
   task automatic search_lane(int lane, int cx, int cy);
     arr_cmd_t value = '0;
-    value.ctu_x = 6'(cx);
-    value.ctu_y = 6'(cy);
+    value.ctu_x = CtuColBits'(cx);
+    value.ctu_y = CtuRowBits'(cy);
     value.op = ArrTranspose;
     send_cmd(lane, value);
     for (int pass = 0; pass < 2 && !stopping; pass++) begin
@@ -530,15 +566,15 @@ module tb_win_hv #(
       end
     end
     value = '0;
-    value.ctu_x = 6'(cx);
-    value.ctu_y = 6'(cy);
+    value.ctu_x = CtuColBits'(cx);
+    value.ctu_y = CtuRowBits'(cy);
     value.op = ArrRelease;
     send_cmd(lane, value);
     repeat (8) @(negedge clk);
   endtask
 
   task automatic search_all();
-    for (int k = 0; k < cols * rows && !stopping; k++) begin
+    for (int k = 0; k < ctus && !stopping; k++) begin
       while (tokens.size() == 0 && !stopping) @(negedge clk);
       if (stopping) break;
       fork
@@ -546,7 +582,7 @@ module tb_win_hv #(
           for (int lane = 0; lane < Lanes; lane++) begin
             automatic int index = lane;
             fork
-              if (index < refs) search_lane(index, k % cols, k / cols);
+              if (index < refs) search_lane(index, ctu_x_of(k), ctu_y_of(k));
             join_none
           end
           wait fork;
@@ -578,8 +614,8 @@ module tb_win_hv #(
   function automatic bit source_ok(int k, int reader_lane, int reader_slot, int x, int y);
     int cx;
     int cy;
-    cx = k % cols;
-    cy = k / cols;
+    cx = ctu_x_of(k);
+    cy = ctu_y_of(k);
     for (int sample = 0; sample < 8; sample ++) begin
       int column;
       logic [Cfg.SampleBits-1:0] want;
@@ -657,12 +693,125 @@ module tb_win_hv #(
     end
   endtask
 
+  // Reference reads of refinement through slot 0 of each lane, after the CTU's mark: rows of the
+  // outer strips of its refinement window and of its centre. Positions past a picture edge read
+  // the edge sample.
+  int window_checked = 0;
+  int outer_reads = 0;
+
+  task automatic check_window(int k);
+    int cx;
+    int cy;
+    int top;
+    int low;
+    int high;
+    int reads_x[WindowReads];
+    int reads_y[WindowReads];
+    cx   = ctu_x_of(k);
+    cy   = ctu_y_of(k);
+    top  = 64 * cy - RangeY - FmeMarginLeft;
+    low  = max2(0, top);
+    high = min2(height - 1, 64 * cy + 63 + RangeY + FmeMarginRight);
+    for (int index = 0; index < WindowReads; index++) begin
+      int strip;
+      case (index % 3)
+        0: strip = cx - Reach;
+        1: strip = cx + Reach;
+        default: strip = cx;
+      endcase
+      reads_x[index] = 64 * strip + int'($urandom_range(48));
+      if (index % 3 == 0 && strip < 0) reads_x[index] = -int'($urandom_range(20));
+      if (reads_x[index] > 8191 - 15) reads_x[index] = 8191 - 15;
+      reads_y[index] = low + int'($urandom_range(high - low));
+      if (index % 3 != 2 && strip >= 0 && strip < cols) outer_reads++;
+    end
+    // The CTU row is registered in the read path, so it is set two cycles ahead of the reads
+    for (int lane = 0; lane < refs; lane++) ref_ctu_y[lane] = CtuRowBits'(cy);
+    repeat (2) @(negedge clk);
+    for (int lane = 0; lane < refs; lane++) begin
+      ref_next_en[lane][0] = 1'b1;
+      ref_next_x[lane][0]  = 14'(reads_x[0]);
+      ref_next_y[lane][0]  = 14'(reads_y[0]);
+      @(negedge clk);
+      for (int index = 0; index < WindowReads; index++) begin
+        ref_en[lane][0] = 1'b1;
+        ref_x[lane][0] = 14'(reads_x[index]);
+        ref_y[lane][0] = 14'(reads_y[index]);
+        ref_next_en[lane][0] = index + 1 < WindowReads;
+        if (index + 1 < WindowReads) begin
+          ref_next_x[lane][0] = 14'(reads_x[index+1]);
+          ref_next_y[lane][0] = 14'(reads_y[index+1]);
+        end
+        #1;
+        if (ref_gnt[lane][0] !== 1'b1) begin
+          errors++;
+          $error("cycle %0d: reference read (%0d,%0d) of CTU (%0d,%0d) lane %0d not granted",
+                 cycle, reads_x[index], reads_y[index], cx, cy, lane);
+        end
+        @(negedge clk);
+        ref_en[lane][0] = 1'b0;
+        for (int sample = 0; sample < 16; sample ++) begin
+          logic [Cfg.SampleBits-1:0] want;
+          want = Cfg.SampleBits
+              '(ref_pic[lane][reads_y[index]*width+clip(reads_x[index]+sample, 0, width-1)]);
+          if (ref_data[lane][0][sample] !== want) begin
+            errors++;
+            if (errors < MaxReports) begin
+              $error(
+                  "cycle %0d: CTU (%0d,%0d) lane %0d reference (%0d,%0d) sample %0d: %0h, expected %0h",
+                  cycle, cx, cy, lane, reads_x[index], reads_y[index], sample,
+                  ref_data[lane][0][sample], want);
+            end
+            break;
+          end
+        end
+        window_checked++;
+      end
+      ref_next_en[lane][0] = 1'b0;
+    end
+  endtask
+
+  // At a tile-row change the last CTU of the row keeps its refinement window until the token of
+  // the next row's first CTU is offered or RingWait cycles pass. The next row's first fetch must
+  // wait exactly when the full-precision ring cannot hold both windows, counted here from the
+  // strips inside the picture.
+  int ring_waits = 0;
+  int ring_passes = 0;
+
+  function automatic int strips_inside(int first, int last);
+    return max2(0, min2(cols - 1, last) - max2(0, first) + 1);
+  endfunction
+
+  task automatic hold_row_end(int k);
+    int held;
+    int landing;
+    bit wait_expected;
+    longint start;
+    held = strips_inside(tile_last - Reach, tile_last + Reach);
+    landing = strips_inside(tile_first - Reach,
+                            tile_first == tile_last ? tile_first + Reach : tile_first + Side);
+    wait_expected = held + landing > Cfg.FullSlots;
+    start = cycle;
+    while (tokens_seen <= k + 1 && cycle < start + RingWait && !stopping) @(negedge clk);
+    if (stopping) return;
+    if ((tokens_seen <= k + 1) != wait_expected) begin
+      errors++;
+      $error("cycle %0d: row change after CTU %0d with %0d + %0d strips in %0d slots: %s", cycle,
+             k, held, landing, Cfg.FullSlots,
+             wait_expected ? "the next token came without a wait" : "the next token waited");
+    end
+    if (wait_expected) ring_waits++;
+    else ring_passes++;
+  endtask
+
   // The output stage releases a window once the CTU is searched and marked
   task automatic release_all();
-    for (int k = 0; k < cols * rows && !stopping; k++) begin
+    for (int k = 0; k < ctus && !stopping; k++) begin
       while ((searched <= k || marks_seen <= k) && !stopping) @(negedge clk);
       if (stopping) break;
-      if (!src_err[k]) check_source(k);
+      if (!src_err[picture_index(k)]) check_source(k);
+      if (tile_job && !window_err(ctu_x_of(k), ctu_y_of(k), Reach)) check_window(k);
+      if (tile_job && ctu_x_of(k) == tile_last && ctu_y_of(k) < rows - 1) hold_row_end(k);
       repeat ($urandom_range(40)) @(negedge clk);
       window_done = 1'b1;
       @(negedge clk);
@@ -746,7 +895,7 @@ module tb_win_hv #(
 
   // Jobs
   task automatic start_job(int new_width, int new_height, bit new_bit10, int new_refs,
-                           bit new_temporal, int new_error_rate);
+                           bit new_temporal, int new_error_rate, int first = 0, int count = 0);
     width = new_width;
     height = new_height;
     bit10 = new_bit10;
@@ -756,6 +905,11 @@ module tb_win_hv #(
     error_rate = new_error_rate;
     cols = (width + 63) / 64;
     rows = (height + 63) / 64;
+    tile_first = first;
+    tile_cols = (count == 0) ? cols - first : count;
+    tile_last = tile_first + tile_cols - 1;
+    ctus = tile_cols * rows;
+    tile_job = first != 0 || count != 0;
     block_cols = (width + 15) / 16;
     block_rows = (height + 15) / 16;
     src_stride = stride_for(width * bps);
@@ -781,8 +935,8 @@ module tb_win_hv #(
     end
     plan_reads();
     job = '0;
-    job.width = 13'(width);
-    job.height = 13'(height);
+    job.width = WidthBits'(width);
+    job.height = HeightBits'(height);
     job.bit10 = bit10;
     job.num_refs = 2'(refs);
     job.temporal = temporal;
@@ -796,10 +950,15 @@ module tb_win_hv #(
     job.qp_stride = 32'(qp_stride);
     job.fin_base = FieldBase;
     job.fin_stride = 32'(field_stride);
-    job.ctu_cols = 7'(cols);
-    job.ctu_rows = 6'(rows);
-    job.block_cols = 9'(block_cols);
-    job.block_rows = 8'(block_rows);
+    job.ctu_cols = CtuColCountBits'(cols);
+    job.ctu_rows = CtuRowCountBits'(rows);
+    job.block_cols = BlockColCountBits'(block_cols);
+    job.block_rows = BlockRowCountBits'(block_rows);
+    job.tile_first_col = CtuColBits'(first);
+    job.tile_col_count = 8'(count);
+    job.tile_cols = CtuColCountBits'(tile_cols);
+    job.tile_last_col = CtuColBits'(tile_last);
+    job.tile_ctus = CtuCountBits'(ctus);
     tokens.delete();
     tokens_seen = 0;
     marks_seen = 0;
@@ -808,8 +967,8 @@ module tb_win_hv #(
     reads_seen = 0;
     stopping = 1'b0;
     responding = 1'b1;
-    $display("job %0dx%0d, %0d bits, %0d references, temporal %0d, error rate %0d", width, height,
-             bit10 ? 10 : 8, refs, temporal, error_rate);
+    $display("job %0dx%0d, %0d bits, %0d references, temporal %0d, error rate %0d, tile %0d to %0d",
+             width, height, bit10 ? 10 : 8, refs, temporal, error_rate, tile_first, tile_last);
     @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);
@@ -817,7 +976,7 @@ module tb_win_hv #(
   endtask
 
   task automatic run_job(bit stop_early);
-    int stop_at = $urandom_range(cols * rows - 1);
+    int stop_at = $urandom_range(ctus - 1);
     fork
       search_all();
       release_all();
@@ -835,10 +994,10 @@ module tb_win_hv #(
     join
     if (!stop_early) begin
       repeat (OutputWait) @(negedge clk);
-      if (marks_seen != cols * rows || tokens_seen != cols * rows || windowed != cols * rows) begin
+      if (marks_seen != ctus || tokens_seen != ctus || windowed != ctus) begin
         errors++;
         $error("job ended with %0d tokens, %0d marks, %0d releases of %0d CTUs", tokens_seen,
-               marks_seen, windowed, cols * rows);
+               marks_seen, windowed, ctus);
       end
       if (reads_left != 0) begin
         errors++;
@@ -885,11 +1044,51 @@ module tb_win_hv #(
 
   int jobs = 6;
 
+  // Tiles at the left, in the middle and at the right of a picture, tiles of one column, tiles
+  // past CTU column 64 and at the right edge of a picture 8184 wide, and a picture of 68 CTU rows.
+  // The tile build's rings take the row change of the tiles at a picture edge without a wait.
+  task automatic run_tiles();
+    start_job(576, 136, Large, Lanes, 1'b1, 0, 0, 4);
+    run_job(1'b0);
+    start_job(640, 128, 1'b0, Lanes, 1'b0, 0, 3, 3);
+    run_job(1'b0);
+    start_job(576, 128, Large, Lanes, 1'b1, 0, 5, 0);
+    run_job(1'b0);
+    start_job(448, 128, 1'b0, 1, 1'b0, 0, 3, 1);
+    run_job(1'b0);
+    start_job(448, 128, Large, Lanes, 1'b0, 0, 0, 1);
+    run_job(1'b0);
+    start_job(4864, 128, Large, Lanes, 1'b1, 0, 66, 2);
+    run_job(1'b0);
+    start_job(8184, 72, Large, 1, 1'b0, 0, 125, 0);
+    run_job(1'b0);
+    start_job(640, 200, Large, Lanes, 1'b1, 40, 2, 4);
+    run_job(1'b0);
+    start_job(640, 192, 1'b0, Lanes, 1'b1, 0, 6, 0);
+    run_job(1'b1);
+    start_job(128, 4352, 1'b0, 1, 1'b1, 0, 1, 1);
+    run_job(1'b0);
+
+    $display("%0d array outputs, %0d source reads and %0d reference reads checked", checked,
+             source_checked, window_checked);
+    $display("%0d reads of outer strips, %0d row changes with a ring wait and %0d without",
+             outer_reads, ring_waits, ring_passes);
+    if (checked == 0 || source_checked == 0 || window_checked == 0 || outer_reads == 0 ||
+        ring_waits == 0 || (Tile && ring_passes == 0)) begin
+      errors++;
+      $error("a case of the tile plan was not reached");
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  endtask
+
   initial begin
     void'($value$plusargs("jobs=%d", jobs));
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    if ($test$plusargs("tiles")) run_tiles();
 
     // Edges first: one CTU, a narrow tall picture with the 56-row bottom of
     // 1080 lines, and a row wider than every ring

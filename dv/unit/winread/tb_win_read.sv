@@ -1,10 +1,11 @@
 // Unit testbench of tme_win_read against a direct model of the ring, the lookup and the grant
 module tb_win_read #(
-    parameter bit Large = 1'b0
+    parameter bit Large = 1'b0,
+    parameter bit Tile  = 1'b0
 );
   import tme_pkg::*;
 
-  localparam tme_cfg_t Cfg = Large ? TmeCfgLarge : TmeCfgSmall;
+  localparam tme_cfg_t Cfg = Tile ? TmeCfgTile : Large ? TmeCfgLarge : TmeCfgSmall;
   localparam int Slots = Cfg.FullSlots;
   localparam int Bits = Cfg.SampleBits;
   localparam int Banks = Cfg.FmeRate / 64;
@@ -25,18 +26,19 @@ module tb_win_read #(
     PhaseConflicts,
     PhaseLanding,
     PhaseUnmade,
+    PhaseTile,
     PhaseCount
   } phase_e;
 
   // DUT ports
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic [12:0] width = 13'd200;
-  logic [12:0] height = 13'd150;
-  logic [5:0] ctu_y = 6'd1;
+  logic [WidthBits-1:0] width = WidthBits'(200);
+  logic [HeightBits-1:0] height = HeightBits'(150);
+  logic [CtuRowBits-1:0] ctu_y = CtuRowBits'(1);
   logic [Slots-1:0] slot_ready = '0;
-  logic [Slots-1:0][5:0] slot_strip = '0;
-  logic [Slots-1:0][5:0] slot_ctu_y = '0;
+  logic [Slots-1:0][CtuColBits-1:0] slot_strip = '0;
+  logic [Slots-1:0][CtuRowBits-1:0] slot_ctu_y = '0;
   logic [Slots-1:0][Banks-1:0] ram_en;
   logic [Slots-1:0][Banks-1:0][BankRowBits-1:0] ram_row;
   logic [Slots-1:0][Banks-1:0][StripCols-1:0][Bits-1:0] ram_data;
@@ -144,15 +146,17 @@ module tb_win_read #(
     end
   end
 
-  // Slots of the ring: the strips of the CTU row in a shuffled order, and one slot of another
-  // CTU row that holds the same strip number as slot 0
+  // Slots of the ring: the strips of the CTU row from window_low to window_high in a shuffled
+  // order, and one slot of another CTU row that holds the same strip number as the first
   int strips;
-  int slot_of_strip[64];
+  int window_low;
+  int window_high;
+  int slot_of_strip[MaxCtuCols];
   int late_slot;
 
   task automatic fill_ring();
     int order[Slots];
-    strips = (int'(width) + StripCols - 1) / StripCols;
+    strips = window_high - window_low + 1;
     for (int slot = 0; slot < Slots; slot++) order[slot] = slot;
     for (int slot = Slots - 1; slot > 0; slot--) begin
       int other;
@@ -164,14 +168,14 @@ module tb_win_read #(
     end
     slot_ready = '0;
     for (int strip = 0; strip < strips; strip++) begin
-      slot_of_strip[strip] = order[strip];
-      slot_strip[order[strip]] = 6'(strip);
+      slot_of_strip[window_low+strip] = order[strip];
+      slot_strip[order[strip]] = CtuColBits'(window_low + strip);
       slot_ctu_y[order[strip]] = ctu_y;
       slot_ready[order[strip]] = 1'b1;
     end
     if (strips < Slots) begin
-      slot_strip[order[strips]] = 6'd0;
-      slot_ctu_y[order[strips]] = ctu_y + 6'd1;
+      slot_strip[order[strips]] = CtuColBits'(window_low);
+      slot_ctu_y[order[strips]] = ctu_y + 1'b1;
       slot_ready[order[strips]] = 1'b1;
     end
   endtask
@@ -200,6 +204,12 @@ module tb_win_read #(
       PhaseEdges: begin
         if ($urandom_range(1) != 0) draw_x[req] <= 14'($urandom_range(40) - 30);
         else draw_x[req] <= 14'(int'(width) - 20 + $urandom_range(40));
+        draw_y[req] <= 14'(ring_top() - 4 + $urandom_range(Rows + 8));
+      end
+      PhaseTile: begin
+        low_x  = 64 * window_low - ((window_low == 0) ? 20 : 0);
+        high_x = 64 * window_high + 48 + ((64 * window_high + 64 >= int'(width)) ? 24 : 0);
+        draw_x[req] <= 14'(low_x + $urandom_range(high_x - low_x));
         draw_y[req] <= 14'(ring_top() - 4 + $urandom_range(Rows + 8));
       end
       PhaseConflicts: begin
@@ -295,6 +305,7 @@ module tb_win_read #(
   int back_to_back = 0;
   int unmade_grants = 0;
   int unmade_blocks = 0;
+  int far_reads = 0;
   logic [Requesters-1:0] granted_q = '0;
 
   always @(posedge clk) begin
@@ -341,6 +352,7 @@ module tb_win_read #(
           if (int'($signed(y[req])) < first_row() || int'($signed(y[req])) > last_row())
             clamped_rows++;
           if (granted_q[req]) back_to_back++;
+          if (int'($signed(x[req])) >= 64 * MaxTileCtuCols) far_reads++;
         end
         if (en[req] && !gnt[req] && model_found[req]) conflicts++;
         if (en[req] && !model_found[req]) not_ready++;
@@ -386,16 +398,19 @@ module tb_win_read #(
   end
 
   // Phases, each after a drain with the picture and the ring set up anew
-  task automatic run_phase(phase_e which, int picture_width, int picture_height, int row);
+  task automatic run_phase(phase_e which, int picture_width, int picture_height, int row,
+                           int low = 0, int high = -1);
     drawing <= 1'b0;
     repeat (DrainCycles) @(posedge clk);
     draw_en <= '0;
     repeat (2) @(posedge clk);
-    width  <= 13'(picture_width);
-    height <= 13'(picture_height);
-    ctu_y  <= 6'(row);
+    width  <= WidthBits'(picture_width);
+    height <= HeightBits'(picture_height);
+    ctu_y  <= CtuRowBits'(row);
     repeat (2) @(posedge clk);
     phase = which;
+    window_low = low;
+    window_high = (high < 0) ? (picture_width + StripCols - 1) / StripCols - 1 : high;
     fill_ring();
     shared_x  = $urandom_range(int'(width) - 1);
     shared_y  = ring_top() + 8 + $urandom_range(Rows - 20);
@@ -410,10 +425,42 @@ module tb_win_read #(
     end
   endtask
 
+  // Refinement windows of a tile's first or last CTU: the strips from Side + 1 left to Side + 1
+  // right of CTU column cx of a wide picture, where inside it
+  localparam int Reach = Cfg.RangeX / StripCols + 1;
+
+  task automatic tile_phase(int picture_width, int picture_height, int row, int cx);
+    int last = (picture_width + StripCols - 1) / StripCols - 1;
+    run_phase(PhaseTile, picture_width, picture_height, row, (cx < Reach) ? 0 : cx - Reach,
+              (cx + Reach > last) ? last : cx + Reach);
+  endtask
+
+  task automatic run_tiles();
+    // Left tile's last and right tile's first CTU of a 7680-wide picture, a tile at the left
+    // picture edge, a one-column tile past column 64, and a tile at the right edge of a picture
+    // of 127 columns, in a CTU row past 64
+    tile_phase(7680, 300, 2, 59);
+    tile_phase(7680, 300, 2, 60);
+    tile_phase(640, 200, 1, 0);
+    tile_phase(4864, 400, 3, 70);
+    tile_phase(8120, 4352, 66, 126);
+    drawing <= 1'b0;
+    repeat (DrainCycles) @(posedge clk);
+    $display("reads %0d, past column 4096 %0d, left edge %0d, right edge %0d, clamped rows %0d",
+             reads, far_reads, left_edges, right_edges, clamped_rows);
+    if (reads == 0 || far_reads == 0 || left_edges == 0 || right_edges == 0 || clamped_rows == 0) begin
+      fail("a case of the tile plan was not reached");
+    end
+    if (errors == 0) $display("TEST tb_win_read PASSED");
+    else $error("TEST tb_win_read FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
   initial begin
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    if ($test$plusargs("tiles")) run_tiles();
     run_phase(PhaseMixed, 200, 150, 1);
     run_phase(PhaseEdges, 200, 150, 1);
     run_phase(PhaseMixed, 128, 100, 0);
