@@ -257,6 +257,94 @@ is in.
      - out
      - No fetch in progress
 
+Tiles
+~~~~~
+
+tme_win walks only the CTUs of the job's tile, row by row from the tile's first
+column to its last (the tile scan), and every pointer, token, mark and beat
+carries picture coordinates of up to 128 CTU columns and 68 CTU rows. The
+release pointers follow the same scan, and the last CTU of a tile row frees
+the rest of its row from both rings. With the default tile the walk is the
+raster scan of the picture, and every request and cycle is as before.
+
+Windows do not stop at the tile edge, and samples are padded only at the
+picture's edges. A CTU at column c needs strips c - Side to c + Side for its
+search and c - Side - 1 to c + Side + 1 for refinement, where Side is
+RangeX / 64 (2 in the large and tile builds, 1 in the small one). Inside a
+tile row, CTU c fetches strip c + Side, and strip c + Side + 1 arrives with
+the next CTU. At a tile edge no CTU of the tile fetches the outer strips, so
+the fetch of a CTU is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - CTU of the tile row
+     - Large and tile builds
+     - Small build
+   * - First
+     - c - 3 to c + 2
+     - c - 2 to c + 1
+   * - Last
+     - c + 2 and c + 3
+     - c + 1 and c + 2
+   * - Only one (a tile of one column)
+     - c - 3 to c + 3
+     - c - 2 to c + 2
+   * - Any other
+     - c + 2
+     - c + 1
+
+Only strips inside the picture are fetched, and only strips outside the
+picture count as landed at once. With the default tile the first CTU of a row
+has no strips left of the picture and the last none right of it, so the rule
+gives the fetch of the picture scan. Strips c - Side - 1 of a first CTU and
+c + Side + 1 of a last CTU lie in no search window of the tile. They take a
+full-precision slot but no H slot, and their beats are not sent to tme_hv.
+
+A strip is fetched only when the next slot of the full-precision ring is free
+and, if it goes to the H ring, the next H slot too. A slot is freed only when
+no window of a CTU still in flight reaches it, so a fetch never writes a slot
+that the search or refinement still reads. At a tile-row change the last CTU
+(r, l) of the row keeps its refinement window until its record is sent, while
+the first CTU (r + 1, f) of the next row lands its strips, and the ring can be
+too small for both. The next row's first fetch then waits for the slots of
+(r, l), which is correct but adds that wait to the row change. For the two
+tiles of a 7680-wide picture (columns 0 to 59 and 60 to 119) the rings need:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Full-precision slots
+     - H slots
+   * - Left
+     - 7 of (r, 59) (56 to 62), 3 of (r + 1, 0) (0 to 2), 1 of (r + 1, 1) (3): 11
+     - 5 of (r, 59) (57 to 61), 3 of (r + 1, 0): 8
+   * - Right
+     - 4 of (r, 119) (116 to 119) and 115 of (r, 118) until its release, 6 of
+       (r + 1, 60) (57 to 62), then 63 for (r + 1, 61) once 115 is free: 11
+     - 3 of (r, 119) (117 to 119), 5 of (r + 1, 60) (58 to 62): 8
+
+The tile build (``TmeCfgTile``, 11 full-precision and 8 H slots per lane)
+therefore changes the tile rows of these tiles without a wait, and the large
+build (8 and 6) waits at each of them. The small build (6 and 4) needs 8 and 5
+at the same tiles and waits too. A tile with both edges inside the picture
+needs up to 7 + 6 + 1 = 14 full-precision and 5 + 5 = 10 H slots, so it waits
+in every build, as does a tile of one column unless the picture is narrow. At
+a row change at the picture edges the strips outside the picture take no slot,
+and the rings of every build are exactly full, as before.
+
+We check the rings with two assertions. tme_win_ring keeps what each slot
+holds and checks at every row written that the strip it replaces is outside
+the refinement window of every CTU from the oldest unreleased one
+(``window_done_i``) to the one last tokened. tme_hv does the same for the H
+and V slots against the search window of the CTU it searches.
+
+The strip and row positions are as wide as the picture allows, except the
+refinement request positions (``fme_*_x_i``, ``fme_*_y_i``), which stay 14
+bits signed as tme_fme drives them. In a picture wider than 8064 the reads of
+the last two CTU columns can start past column 8191 and do not fit that width.
+
 tme_hv
 ------
 
@@ -264,6 +352,13 @@ One per lane. Truncates and stores the source CTU (double buffer) and the H
 ring, transposes strips into the V ring, and runs the 32x32 reference pixel
 array from ``arr_cmd_t`` commands. In the small build an evaluated candidate
 keeps the command port busy for four cycles, one per 16x16 quadrant.
+
+A transposition turns the strips that tme_win fetched for the CTU into V
+columns: every strip of the search window inside the picture for the first
+CTU of a tile row (five in the large and tile builds, three in the small one,
+which the V ring holds), and strip c + Side for the others. Positions are in
+picture coordinates, and a window reaches up to sample 8191 + 191 at the right
+edge of an 8192-wide picture, so the array's coordinates are 15 bits signed.
 
 .. list-table::
    :header-rows: 1
