@@ -371,3 +371,89 @@ refused. The findings below were shown on the documents.
      - low
      - The text speaks of the presented read, as the port table does.
      - None needed.
+
+Review of the tile split
+------------------------
+
+Before the RTL of the tile split for 8K30 was written, one reviewer who had no
+part in the plan read the requirements and the whole plan with its tile-split
+section. The findings below held for that plan. None of the tests named here
+has been written or run yet.
+
+.. list-table:: Findings of the tile-split review
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - T1
+     - The outer strip of refinement at a tile edge inside the picture is
+       never fetched. In the left tile (columns 0 to 59), refinement of CTU
+       (0, 59) at MV x = +127.75 filters up to x = 3970 in strip 62, which
+       only CTU (0, 60) of the other tile would fetch. The tile scan moves on
+       to (1, 0), so refinement never starts and the engine hangs. The right
+       tile's first CTU needs strip 57 in the same way.
+     - high
+     - The first CTU of a tile row fetches strips c-3 to c+2 and the last
+       also fetches c+3, each only inside the picture (large build, the small
+       build's strips follow from its range). Only strips outside the picture
+       count as landed at once. The specification gives the rule under Reads.
+     - ``top_tile_edges`` and ``top_tile_edges_large`` (tiles at the left,
+       middle and right of a picture, best MVs at the left and right range
+       edges next to the tile edge), ``top_tile_one_column_large`` and
+       ``top_tile_wide_large`` (both tiles of a 7680-wide picture of reduced
+       height), bit-exact against the model with the drain-bound check on,
+       and ``tile2_split``. Planned.
+   * - T2
+     - The rings hold a row change at a picture edge but not at a tile edge.
+       In the left tile, refinement of (r, 59) holds strips 56 to 62 while
+       (r+1, 0) lands strips 0 to 2 and then 3, 11 full-precision slots
+       against 8, and the H ring needs 8 against 6. Reusing slots by the
+       plan's sizing would overwrite strips that refinement still reads and
+       silently corrupt costs.
+     - medium
+     - A fetch never writes a slot that a reader still holds. The tile build
+       has 11 full-precision and 8 H strips per lane and changes tile rows
+       without waiting. The large and small builds wait for free slots at a
+       tile-row change, which costs time only.
+     - ``top_tile_ring_wait_large`` (large build, waiting at every tile-row
+       change, at rising read latency), and ``tile2_split`` and
+       ``tile2_frames`` in the tile build, bit-exact against the model, with
+       the assertion in tme_win and tme_hv that no slot is written while a
+       reader holds it. Planned.
+   * - T3
+     - A tile reads 63 strips per lane per CTU row against 60 for a 4K row,
+       about 62,560 bytes per CTU with two 10-bit references, and the right
+       tile's first CTU fetches 6 strips. A throughput run on the left tile
+       with one reference shows neither.
+     - medium
+     - Throughput is measured on both tiles of a 7680-wide picture, also with
+       two 10-bit references, refinement and bi-prediction at read latencies
+       of 64 and 200, and the worse tile is reported with the tile build's
+       read-latency tolerance. No target changes.
+     - ``tile2_measure``, run by make test. Planned.
+   * - T4
+     - The motion field when the split moves. Frame t splits at 60/60 and
+       frame t+1 at 64/56. Engine 0's job for t+1 reads the field blocks of
+       columns 60 to 63, which engine 1 may not have written yet, because
+       neither engine waits for the other. Temporal predictors then depend on
+       timing.
+     - medium
+     - The specification requires a job's field-in to have been written by
+       jobs with the same tile, and software to wait for both engines' job
+       done before it pushes a job of a moved split (see Tiles).
+     - ``tile2_frames`` (consecutive frames with the same split) and
+       ``tile2_move_split`` (the split moves after both engines report job
+       done), against the model. Planned.
+
+The rest of the tile specification has its own tests, also planned:
+``top_tile_predictors_large`` (predictors that would cross the tile edge),
+``top_tile_rows68_large`` (a narrow picture of 68 CTU rows),
+``top_tile_reject_large`` (each reject reason of the tile fields and a
+picture wider than 4096 with and without a tile), ``top_tile_errors_large``
+(read errors and an abort in a tiled job), ``tile2_error_abort`` (an abort
+or read error in one engine while the other runs on) and ``tile2_apb`` (both
+windows, the first cycle after reset, and the interrupt).

@@ -51,6 +51,13 @@ The read limit of 64 bursts in flight keeps the requirements' bytes in flight
 (16 x 512 bytes and 8 x 512 bytes) with the row-sized bursts that a strip fetch
 produces: 64 x 128 bytes at 10 bits, and 64 x 64 bytes at 8 bits.
 
+A third configuration, the tile build (``TmeCfgTile``), is the large build with
+strip rings of 11 full-precision and 8 H strips per lane instead of 8 and 6, so
+that it changes tile rows without waiting (see Tiles). Everything this document
+gives for the large build holds for it, except that it never waits at a
+tile-row change. Its top wrapper is ``tme_top_tile``, and two of its engines
+form the block tme_tile2.
+
 Ports
 -----
 
@@ -101,10 +108,11 @@ Every port is synchronous to ``clk_i``. The bus ports are packed structs from
      - logic
      - Level interrupt, the OR of the enabled interrupt status bits
 
-The top has one parameter ``Cfg`` of type ``tme_cfg_t`` (``TmeCfgLarge`` or
-``TmeCfgSmall``) and the type parameters ``apb_req_t``, ``apb_rsp_t``,
-``axi_req_t``, ``axi_rsp_t``, ``rec_req_t`` and ``rec_rsp_t``. The wrappers
-``tme_top_large`` and ``tme_top_small`` bind them for each build.
+The top has one parameter ``Cfg`` of type ``tme_cfg_t`` (``TmeCfgLarge``,
+``TmeCfgSmall`` or ``TmeCfgTile``) and the type parameters ``apb_req_t``,
+``apb_rsp_t``, ``axi_req_t``, ``axi_rsp_t``, ``rec_req_t`` and ``rec_rsp_t``.
+The wrappers ``tme_top_large``, ``tme_top_small`` and ``tme_top_tile`` bind
+them for each build.
 
 Reset
 -----
@@ -217,7 +225,7 @@ error.
      - JOB_SIZE
      - RW
      - 0
-     - [12:0] width, [28:16] height, in samples
+     - [13:0] width, [28:16] height, in samples
    * - 0x044
      - JOB_CTRL
      - RW
@@ -303,11 +311,16 @@ error.
      - RW
      - 0
      - [1:0] deciding metric of refinement and bi-prediction (0 SATD, 1 SAD), [15:8] residual clip level ahead of the Hadamard transform in 8-bit units, 0 for no clip
-   * - 0x0C0 to 0x104
+   * - 0x088
+     - JOB_TILE
+     - RW
+     - 0
+     - [6:0] first CTU column F, [23:16] number of CTU columns N, 0 for all columns from F to the picture's last (see Tiles)
+   * - 0x0C0 to 0x108
      - SHADOW
      - RO
      - 0
-     - The running job's copy of 0x040 to 0x084, at the same order and offset plus 0x80, zero when no job runs
+     - The running job's copy of 0x040 to 0x088, at the same order and offset plus 0x80, zero when no job runs
    * - 0x200 to 0x2CC
      - LAMBDA[q]
      - RW, idle only
@@ -380,7 +393,8 @@ Validation
 The checks below are applied in code order and the first one that fails gives
 the reason code. ``bps`` is the bytes per sample (1 at 8 bits, 2 at 10 bits).
 CTU columns are ceil(W/64), CTU rows ceil(H/64), block columns ceil(W/16) and
-block rows ceil(H/16).
+block rows ceil(H/16). F and N are the fields of JOB_TILE, and the tile's
+width C is N, or CTU columns - F when N is 0.
 
 .. list-table:: Reject reasons
    :header-rows: 1
@@ -390,7 +404,7 @@ block rows ceil(H/16).
      - Rejected when
    * - 1
      - size
-     - Width or height is 0, not a multiple of 8, width above 4096 or height above 2176
+     - Width or height is 0, not a multiple of 8, width above 8192 or height above 4352, or width above 4096 with JOB_TILE 0 (F and N both 0)
    * - 2
      - depth
      - 10-bit samples requested on the small build
@@ -418,6 +432,19 @@ block rows ceil(H/16).
    * - 10
      - metric
      - JOB_FME deciding metric of 2 or 3
+   * - 11
+     - tile empty
+     - F at or above the CTU columns
+   * - 12
+     - tile past the picture
+     - N not 0 and F + N above the CTU columns
+   * - 13
+     - tile too wide
+     - C above 64, because the line buffer and the per-row state hold 4096 samples
+
+For example, a picture of 7680x4320 (120 CTU columns) is rejected with code 1
+when JOB_TILE is 0, and accepted as two jobs with F = 0, N = 60 and F = 60,
+N = 0. F = 0 with N = 121 gives code 12, and F = 50 with N = 0 gives code 13.
 
 Abort
 ~~~~~
@@ -483,6 +510,47 @@ neither register, but they still mark CTUs and set INT_STATUS as usual.
      - Motion field read
    * - 5
      - Motion field write
+
+Tiles
+-----
+
+A job covers one tile of its picture, the CTU columns F to L = F + C - 1 of
+every CTU row (see Validation for C). JOB_TILE at its reset value 0 selects
+the whole picture, and a job that never writes it behaves as if tiles did not
+exist. The picture limit is 8192x4352 in every build, but a tile is at most
+64 CTU columns (4096 samples) wide, so a picture wider than 4096 takes at
+least two jobs. Counters, CTU positions and the QP-map and field addressing
+cover 128 CTU columns and 68 CTU rows.
+
+The engine takes the tile's CTUs in raster order inside the tile, which is
+HEVC's tile scan: row 0 from column F to L, then row 1, and so on. Every
+position at the ports is a picture position. Records carry picture CTU
+columns and raster indices, and the QP map, the source, the strips and the
+motion field are addressed as for a whole-picture job. For example, the CTU
+after (2, L) is (3, F). A tile job gives exactly the results of the
+whole-picture job for the tile's CTUs, except for the following rules at a
+tile edge that lies inside the picture (F above 0, or L below the last CTU
+column):
+
+* The search and refinement windows do not stop at the tile edge. A CTU next
+  to it searches its full range over reference samples of the neighbouring
+  tile, and samples are padded only at the picture's edges. The tile's first
+  and last CTU of each row fetch the extra strips this needs (see Reads).
+* Spatial prediction stops at the tile edge, as HEVC requires. A left CTU
+  outside the tile and line-buffer entries outside the tile are unavailable,
+  and the line-buffer wait looks only at CTUs of the tile (see Predictors).
+* Motion-field entries are read and written only at the tile's blocks, block
+  columns 4F to min(4L + 3, ceil(W/16) - 1).
+
+Jobs on the tiles of one picture can run on different engines at the same
+time and share every buffer, because each writes only its own field blocks.
+The temporal predictors of a job read the field-in entries of its tile, so
+those entries must have been written by jobs with the same tile. An engine
+never waits for another engine. When software moves the split between two
+frames, it must wait until every job of the earlier frame has ended
+(INT_STATUS.done in every engine) before it pushes a job of the later frame.
+Otherwise a job can read field entries that the other engine has not yet
+written, and its temporal predictors are undefined. This is not checked.
 
 Memory formats
 --------------
@@ -563,10 +631,29 @@ For CTU (cx, cy) the block reads:
      - Picture rows 64cy-RY-3 to 64cy+63+RY+4 that lie inside the picture
 
 The strip fetched for CTU cx is s = cx + RX/64, the right edge of its search
-window. The first CTU of a row also fetches strips 0 to RX/64 - 1. Strips with
-s at or beyond the CTU columns are not fetched. Samples outside the picture are
-never read, and every interior CTU therefore reads exactly one strip of
-2RY+71 rows (199) per lane, which is what we count as one strip.
+window. The first CTU of a tile row also fetches strips F - RX/64 - 1 to
+F + RX/64 - 1, and the last CTU of a tile row also fetches strip L + RX/64 + 1,
+which together cover the refinement windows of the row's CTUs (strips
+cx - RX/64 - 1 to cx + RX/64 + 1). Only strips 0 to CTU columns - 1 are
+fetched, so with the whole-picture tile the first CTU of a row fetches strips
+0 to RX/64 - 1 and the last CTU nothing extra. Samples outside the picture are
+never read, and every CTU away from the tile's first and last column therefore
+reads exactly one strip of 2RY+71 rows (199) per lane, which is what we count
+as one strip.
+
+For example, a 7680-wide picture split into tiles of 60 CTU columns in the
+large build: the left tile's first CTU of a row fetches strips 0 to 2 and its
+last CTU (column 59) strips 61 and 62, and the right tile's first CTU (column
+60) fetches strips 57 to 62. Each tile reads 63 strips per lane per CTU row.
+
+A CTU's refinement starts only when every strip of its refinement window that
+lies inside the picture has landed. A strip is written into a ring slot only
+when no CTU still being searched or refined reads the strip in that slot. At a
+picture edge the strips beyond the edge take no slot, so the rings of every
+build hold a row change. At a tile edge inside the picture they do take slots,
+and in the large and small builds the first fetch of a tile row then waits
+until the previous row's last CTU frees its slots. The tile build's rings take
+this change without waiting. The wait changes timing only, never a result.
 
 Writes
 ~~~~~~
@@ -616,7 +703,8 @@ For a candidate MV (mx, my) in integer samples, the unit compares these
 
 S and R read outside the picture return the nearest edge sample, that is the
 sample at (clamp(x, 0, W-1), clamp(y, 0, H-1)), exactly as a decoder pads its
-reference.
+reference. A tile edge inside the picture is not padded: samples of the
+neighbouring tile are read as they are.
 
 Microcode
 ~~~~~~~~~
@@ -773,13 +861,14 @@ current CTU.
 Left
    The integer result (integer best MV times 4) of the left CTU, same lane:
    its 64x64 PU for D, its Q1 32x32 PU for Q0 and Q1, and its Q3 32x32 PU for
-   Q2 and Q3. Available when cx > 0 and the left CTU is not marked.
+   Q2 and Q3. Available when cx > F (the left CTU is in the tile) and the left
+   CTU is not marked.
 
 Above
    The line-buffer entry of lane l in the block row just above the CTU, at
    block column 4cx+1 for Q0 and Q2, 4cx+3 for Q1 and Q3, and for D 4cx+4 when
-   cx+1 is a CTU column, otherwise 4cx+3. Available when cy > 0, the column is
-   below ceil(W/16) and the entry is valid.
+   cx+1 is a CTU column of the tile, otherwise 4cx+3. Available when cy > 0,
+   the column is below ceil(W/16) and the entry is valid.
 
 Temporal
    With the temporal flag set, the motion-field entry at block (4cx+2, 4cy+2)
@@ -794,13 +883,14 @@ The temporal predictor is the scaled temporal entry if available, otherwise
 zero.
 
 The line buffer holds per lane the final MV of the 16x16 2Nx2N PU of each block
-in the bottom block row of the last CTU written above it, with a valid bit. A
-CTU writes its four entries (fewer at the right picture edge) when its results
-are final. The entries are valid when the lane is enabled and the CTU is not
+of the tile in the bottom block row of the last CTU written above it, with a
+valid bit. It has 256 entries per lane, indexed from block column 4F. A CTU
+writes its four entries (fewer at the right picture edge) when its results are
+final. The entries are valid when the lane is enabled and the CTU is not
 marked. All valid bits are cleared at job start. The search of CTU (cx, cy)
 with cy > 0 starts only after the line-buffer writes of CTUs (cx, cy-1) and, if
-it exists, (cx+1, cy-1). In a picture five or more CTUs wide this never
-stalls.
+cx+1 is a column of the tile, (cx+1, cy-1). In a tile five or more CTUs wide
+this never stalls.
 
 Costs and trackers
 ~~~~~~~~~~~~~~~~~~
@@ -898,8 +988,8 @@ job.
 Record
 ------
 
-Each CTU produces one AXI4-Stream packet of RecordBeats 128-bit beats, in
-raster order, with TLAST on the last beat. Beats 0 to 2 are the header, then
+Each CTU of the job produces one AXI4-Stream packet of RecordBeats 128-bit
+beats, in tile-scan order, with TLAST on the last beat. Beats 0 to 2 are the header, then
 come the PU entries of lane 0 and lane 1 (large build) in PU order, then in
 the large build one bi-prediction entry per 2Nx2N PU.
 
@@ -909,9 +999,9 @@ the large build one bi-prediction entry per 2Nx2N PU.
    * - Bits
      - Field
    * - 7:0
-     - CTU column cx
+     - CTU column cx in the picture, 0 to 127
    * - 15:8
-     - CTU row cy
+     - CTU row cy, 0 to 67
    * - 31:16
      - Job tag
    * - 37:32
@@ -921,9 +1011,9 @@ the large build one bi-prediction entry per 2Nx2N PU.
    * - 56
      - Marked
    * - 57
-     - Last CTU of its row
+     - Last CTU of its row in the tile (cx = L)
    * - 58
-     - Last CTU of the picture
+     - Last CTU of the job (cx = L in the last CTU row)
    * - 59
      - Source or QP read error
    * - 60
@@ -949,7 +1039,7 @@ the large build one bi-prediction entry per 2Nx2N PU.
    * - 111:92
      - Search cycles, lane 1
    * - 127:112
-     - CTU raster index, cy x CTU columns + cx
+     - CTU raster index in the picture, cy x CTU columns + cx
 
 Beat 1 holds the MVPs of lane 0 and beat 2 those of lane 1, for unit u (D=0,
 Q0=1 to Q3=4) x in bits [24u+11:24u] and y in [24u+23:24u+12], signed quarter
@@ -1111,3 +1201,98 @@ Where requests meet
   temporal predictors read are undefined, and this is not checked.
 * Read responses and the stream sink never block each other: reads land in
   reserved space, and a stalled sink only stops the pipeline behind it.
+
+Two-engine block tme_tile2
+--------------------------
+
+tme_tile2 holds two tile-build engines and nothing that changes their
+behaviour. It is meant for a picture split into two tiles, one per engine, for
+example 7680x4320 at 30 frames/s as two tiles of 60 CTU columns. Each engine
+has its own AXI4 master and record stream and is programmed through its own
+window of one APB slave, and every rule of this document applies to each
+engine on its own. The block has the parameter ``Cfg`` (``TmeCfgTile``) and
+the type parameters of tme_top, with an APB request of 13 address bits
+(``apb_tile2_req_t``).
+
+.. list-table:: tme_tile2 ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - clk_i
+     - in
+     - logic
+     - Clock of both engines
+   * - rst_ni
+     - in
+     - logic
+     - Active-low asynchronous reset of both engines
+   * - apb_req_i
+     - in
+     - apb_tile2_req_t
+     - APB4 request as for tme_top, with paddr[12:0]
+   * - apb_rsp_o
+     - out
+     - apb_rsp_t
+     - APB4 response of the selected engine
+   * - axi_req_o[e]
+     - out
+     - axi256_req_t
+     - AXI4 master of engine e (0 or 1)
+   * - axi_rsp_i[e]
+     - in
+     - axi256_rsp_t
+     - AXI4 responses to engine e
+   * - rec_req_o[e]
+     - out
+     - rec_req_t
+     - Record stream of engine e
+   * - rec_rsp_i[e]
+     - in
+     - rec_rsp_t
+     - TREADY of engine e's stream
+   * - irq_o
+     - out
+     - logic
+     - OR of the two engines' interrupt outputs
+
+.. list-table:: tme_tile2 address map
+   :header-rows: 1
+
+   * - Offset
+     - Window
+   * - 0x0000 to 0x0FFF
+     - Engine 0, register at paddr[11:0] of the register map
+   * - 0x1000 to 0x1FFF
+     - Engine 1, register at paddr[11:0] of the register map
+
+Address bit 12 selects the engine for the whole transfer. The selected engine
+sees PSEL, the other sees it low, and both get paddr[11:0], PENABLE, PWRITE,
+PWDATA, PSTRB and PPROT. PREADY, PRDATA and PSLVERR come from the selected
+engine, so an access behaves exactly as on tme_top: no wait states, and an
+unmapped offset inside a window reads zero and answers with PSLVERR. Every
+13-bit address lies in one of the two windows. An access to one window,
+including one answered with PSLVERR, never changes the other engine. ``irq_o``
+is the OR of the two engines' ``irq_o`` with no register between, and
+software finds the source in the INT_STATUS of each window.
+
+Software writes the job fields in both windows, JOB_TILE in each, and PUSH in
+each. For 7680x4320, engine 0 takes F = 0 and N = 60 (JOB_TILE 0x003C0000) and
+engine 1 F = 60 and N = 0 (JOB_TILE 0x0000003C), with the same source,
+references, QP map and field buffers. The records of both streams carry
+picture positions, so a sink can merge them by position.
+
+The engines run independently. Neither waits for the other, at a job start, a
+tile-row change or a job end, and each has its own queue, status, statistics
+and error capture. A rejected job, a read or write error, or an abort in one
+engine leaves the other's jobs running as before, and the two jobs of a frame
+can end in either order. When the split moves between frames, the rule of
+Tiles applies: software pushes a job of the new split only after both engines
+have reported done for every job of the earlier frame.
+
+``rst_ni`` resets both engines in the same event, each as Reset describes. The
+rule on a reset in mid-traffic applies to both AXI ports and both stream
+sinks, and the first APB access after ``rst_ni`` rises is served normally in
+either window.

@@ -552,6 +552,19 @@ package tme_pkg;
     logic        pslverr;
   } apb_rsp_t;
 
+  // APB4 request of tme_tile2, whose address bit 12 selects the engine
+  localparam int unsigned ApbTile2AddrBits = ApbAddrBits + 1;
+
+  typedef struct packed {
+    logic [ApbTile2AddrBits-1:0] paddr;
+    logic [2:0]                  pprot;
+    logic                        psel;
+    logic                        penable;
+    logic                        pwrite;
+    logic [31:0]                 pwdata;
+    logic [3:0]                  pstrb;
+  } apb_tile2_req_t;
+
   // AXI4 address channel, shared by AR and AW
   typedef struct packed {
     logic [AxiIdBits-1:0]   id;
