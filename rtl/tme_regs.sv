@@ -34,7 +34,7 @@ module tme_regs
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
-  localparam int unsigned StageWords = 18;
+  localparam int unsigned StageWords = 19;
   localparam int unsigned StepWords = NumPrograms * StepsPerProgram * 2;
   localparam int unsigned StepAddrBits = $clog2(StepWords);
   localparam int unsigned CountBits = $clog2(QueueDepth + 1);
@@ -130,6 +130,7 @@ module tme_regs
       5'd15: value = job.fout_stride;
       5'd16: value = {job.tscale[1], job.tscale[0]};
       5'd17: value = {16'b0, job.satd_clip, 7'b0, job.metric_sad};
+      5'd18: value = {8'b0, job.tile_col_count, 9'b0, job.tile_first_col};
       default: value = '0;
     endcase
     return value;
@@ -175,6 +176,10 @@ module tme_regs
       5'd17: begin
         next.metric_sad = data[0];
         next.satd_clip  = data[15:8];
+      end
+      5'd18: begin
+        next.tile_first_col = data[CtuColBits-1:0];
+        next.tile_col_count = data[23:16];
       end
       default: ;
     endcase

@@ -64,24 +64,32 @@ module tme_regs_job
     job_t job;
   } queued_t;
 
-  // CTU and block counts of a job, ceil by add and shift, and its tile resolved. A tile count
-  // of 0 runs through the picture's last column. The CTU count of a job is that of its tile.
+  // CTU and block counts of a job, ceil by add and shift
   function automatic job_t job_derive(job_t job);
     job_t next;
-    logic [CtuColCountBits:0] tile_end;
     next = job;
     next.ctu_cols = CtuColCountBits'(({1'b0, job.width} + 15'd63) >> 6);
     next.ctu_rows = CtuRowCountBits'(({1'b0, job.height} + 14'd63) >> 6);
     next.block_cols = BlockColCountBits'(({1'b0, job.width} + 15'd15) >> 4);
     next.block_rows = BlockRowCountBits'(({1'b0, job.height} + 14'd15) >> 4);
+    return next;
+  endfunction
+
+  // The tile resolved from the counts, where a count of 0 runs to the picture's last column. The
+  // CTU count of a job is that of its tile. Each field reads only registered fields, so the
+  // function is applied in every cycle of the program fetch and settles in its first two.
+  function automatic job_t tile_derive(job_t job);
+    job_t next;
+    logic [CtuColCountBits:0] tile_end;
+    next = job;
     if (job.tile_col_count == '0) begin
-      next.tile_cols = next.ctu_cols - CtuColCountBits'(job.tile_first_col);
+      next.tile_cols = job.ctu_cols - CtuColCountBits'(job.tile_first_col);
     end else begin
-      next.tile_cols = CtuColCountBits'(job.tile_col_count);
+      next.tile_cols = job.tile_col_count;
     end
-    tile_end = (CtuColCountBits + 1)'(job.tile_first_col) + (CtuColCountBits + 1)'(next.tile_cols);
+    tile_end = (CtuColCountBits + 1)'(job.tile_first_col) + (CtuColCountBits + 1)'(job.tile_cols);
     next.tile_last_col = CtuColBits'(tile_end - 1'b1);
-    next.tile_ctus = CtuCountBits'(next.tile_cols * next.ctu_rows);
+    next.tile_ctus = CtuCountBits'(job.tile_cols * job.ctu_rows);
     return next;
   endfunction
 
@@ -184,6 +192,7 @@ module tme_regs_job
           end
         end
         ValFetch: begin
+          cand_q <= tile_derive(cand_q);
           if (fetch_issue && fetch_word_q == '1) val_state_q <= ValLast;
         end
         ValLast:  val_state_q <= ValCheck;
@@ -319,6 +328,13 @@ module tme_regs_job
   a_fetch_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != ValIdle |-> queue_valid)
   else $error("tme_regs_job: validation without a head job");
+
+  logic tile_settled;
+  assign tile_settled = cand_q == tile_derive(cand_q);
+
+  a_tile_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q == ValCheck |-> tile_settled)
+  else $error("tme_regs_job: tile fields not settled at the check");
 
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !queue_full_o)

@@ -713,7 +713,7 @@ task test_registers();
 
   // Staging registers read back with undefined bits zero
   apb_write(RegJobSize, 32'hFFFF_FFFF);
-  apb_read_check(RegJobSize, 32'h1FFF_1FFF);
+  apb_read_check(RegJobSize, 32'h1FFF_3FFF);
   apb_write(RegJobRange, 32'hFFFF_FFFF);
   apb_read_check(RegJobRange, 32'h00FF_00FF);
   apb_write(RegJobBudget, 32'hFFFF_FFFF);

@@ -34,7 +34,7 @@ module tb_regs #(
   localparam logic [11:0] RegShadow = 12'h0C0;
   localparam logic [11:0] RegLambda = 12'h200;
   localparam logic [11:0] RegStep = 12'h400;
-  localparam int StageWords = 18;
+  localparam int StageWords = 19;
 
   // Readable bits of each staging word
   localparam logic [31:0] StageMask[StageWords] = '{
@@ -55,7 +55,8 @@ module tb_regs #(
       '1,
       '1,
       '1,
-      32'h0000_FF03
+      32'h0000_FF03,
+      32'h00FF_007F
   };
 
   localparam int IntDone = 0;
@@ -226,6 +227,8 @@ module tb_regs #(
     int budget;
     int metric;
     int clip;
+    int tile_first;
+    int tile_count;
     longint base[6];
     longint stride[6];
   } job_ref_t;
@@ -248,6 +251,8 @@ module tb_regs #(
     j.budget = words[3] & 32'hF_FFFF;
     j.metric = words[17] & 3;
     j.clip = (words[17] >> 8) & 32'hFF;
+    j.tile_first = words[18] & 32'h7F;
+    j.tile_count = (words[18] >> 16) & 32'hFF;
     for (int k = 0; k < 6; k++) begin
       j.base[k]   = words[4+2*k];
       j.stride[k] = words[5+2*k];
@@ -280,6 +285,7 @@ module tb_regs #(
     int ctu_cols;
     int block_cols;
     int refs_used;
+    int tile_cols;
     longint align;
     bit short_stride;
     bit found_last;
@@ -288,10 +294,12 @@ module tb_regs #(
     ctu_cols = (j.width + 63) / 64;
     block_cols = (j.width + 15) / 16;
     refs_used = (j.refs < Lanes) ? j.refs : Lanes;
+    tile_cols = (j.tile_count != 0) ? j.tile_count : ctu_cols - j.tile_first;
 
     if (j.width == 0 || j.height == 0 || j.width % 8 != 0 || j.height % 8 != 0 ||
-        j.width > 4096 || j.height > 4352)
+        j.width > 8192 || j.height > 4352)
       return 1;
+    if (j.tile_first == 0 && j.tile_count == 0 && j.width > 4096) return 1;
     if (j.bit10 && !TenBit) return 2;
 
     align = j.base[0] | j.stride[0] | j.base[3] | j.stride[3] | j.base[5] | j.stride[5];
@@ -325,6 +333,9 @@ module tb_regs #(
 
     if ((j.amp && !HasAmp) || (j.bi && !HasBi) || (j.bi && j.refs < 2)) return 9;
     if (j.metric > 1) return 10;
+    if (j.tile_first >= ctu_cols) return 11;
+    if (j.tile_count != 0 && j.tile_first + j.tile_count > ctu_cols) return 12;
+    if (tile_cols > 64) return 13;
     return 0;
   endfunction
 
@@ -333,9 +344,11 @@ module tb_regs #(
                                     input int prog);
     int width;
     int height;
+    int columns;
+    int first;
     width = 8 * $urandom_range(1, 64);
     height = 8 * $urandom_range(1, 40);
-    words[0] = {3'b0, 13'(height), 3'b0, 13'(width)};
+    words[0] = {3'b0, 13'(height), 2'b0, 14'(width)};
     words[1] = {16'(tag), 4'b0, 4'(prog), 5'b0, 2'd1, 1'b0};
     words[2] = {8'b0, 8'($urandom_range(1, RangeY)), 8'b0, 8'($urandom_range(1, RangeX))};
     words[3] = $urandom_range(1, 20'hF_FFFF);
@@ -346,6 +359,28 @@ module tb_regs #(
     words[16] = $urandom();
     words[17] = $urandom();
     words[17][1] = 1'b0;
+
+    // Whole picture, or a tile of it with its count written or left at 0
+    columns = (width + 63) / 64;
+    first = $urandom_range(0, columns - 1);
+    case ($urandom_range(
+        0, 2
+    ))
+      0: words[18] = 32'h0;
+      1: words[18] = {8'($urandom()), 8'(0), 9'($urandom()), 7'(first)};
+      default:
+      words[18] = {
+        8'($urandom()), 8'($urandom_range(1, columns - first)), 9'($urandom()), 7'(first)
+      };
+    endcase
+  endfunction
+
+  // A picture above 4096 wide, with strides that fit its rows and field
+  function automatic void wide_picture(ref logic [31:0] words[StageWords], input int width,
+                                       input int height, input int first, input int count);
+    words[0]  = {3'b0, 13'(height), 2'b0, 14'(width)};
+    words[18] = {8'b0, 8'(count), 9'b0, 7'(first)};
+    for (int k = 0; k < 6; k++) words[5+2*k] = 32'h0000_4000;
   endfunction
 
   task automatic write_stage(input logic [31:0] words[StageWords]);
@@ -376,9 +411,10 @@ module tb_regs #(
   task automatic check_started(input logic [31:0] words[StageWords]);
     job_ref_t j;
     logic [31:0] data;
+    int columns;
     j = decode(words);
     check(busy, "busy low after a job start");
-    check(job.width == 13'(j.width) && job.height == 13'(j.height), "job size");
+    check(job.width == 14'(j.width) && job.height == 13'(j.height), "job size");
     check(job.tag == 16'(j.tag) && job.program_index == 4'(j.prog), "job tag or program");
     check(
         job.num_refs == 2'(j.refs) && job.bit10 == j.bit10 && job.temporal == j.temporal &&
@@ -408,6 +444,22 @@ module tb_regs #(
     check(
         int'(job.block_cols) == (j.width + 15) / 16 && int'(job.block_rows) == (j.height + 15) / 16,
         "block counts");
+    columns = (j.tile_count != 0) ? j.tile_count : (j.width + 63) / 64 - j.tile_first;
+    check(
+        int'(job.tile_first_col) == j.tile_first && int'(job.tile_col_count) == j.tile_count &&
+              int'(job.tile_cols) == columns && int'(job.tile_last_col) == j.tile_first + columns - 1
+              && int'(job.tile_ctus) == columns * ((j.height + 63) / 64),
+        $sformatf(
+        "tile %0d+%0d of %0d columns: %0d+%0d, %0d columns to %0d, %0d CTUs",
+        j.tile_first,
+        j.tile_count,
+        (j.width + 63) / 64,
+        job.tile_first_col,
+        job.tile_col_count,
+        job.tile_cols,
+        job.tile_last_col,
+        job.tile_ctus
+        ));
     for (int s = 0; s < 8; s++) begin
       check(program_copy[s] == {step_model[16*j.prog+2*s+1], step_model[16*j.prog+2*s]}, $sformatf(
             "program copy step %0d", s));
@@ -489,9 +541,9 @@ module tb_regs #(
     logic [11:0] unmapped[] = '{
         12'h038,
         12'h03C,
-        12'h088,
+        12'h08C,
         12'h0BC,
-        12'h108,
+        12'h10C,
         12'h1FC,
         12'h2D0,
         12'h3FC,
@@ -577,7 +629,7 @@ module tb_regs #(
       push_and_judge(words, 0, 1'b1);
     end
 
-    for (int rule = 1; rule <= 10; rule++) begin
+    for (int rule = 1; rule <= 13; rule++) begin
       for (int variant = 0; variant < 8; variant++) begin
         valid_job(base, tag++, 0);
         base[0] = {3'b0, 13'd512, 3'b0, 13'd512};
@@ -586,13 +638,20 @@ module tb_regs #(
         expected = rule;
         case (rule)
           1: begin
-            case (variant % 6)
+            case (variant)
               0: words[0] = {3'b0, 13'd64, 3'b0, 13'd0};
               1: words[0] = {3'b0, 13'd0, 3'b0, 13'd64};
               2: words[0] = {3'b0, 13'd64, 3'b0, 13'd68};
               3: words[0] = {3'b0, 13'd60, 3'b0, 13'd64};
-              4: words[0] = {3'b0, 13'd64, 3'b0, 13'd4104};
-              default: words[0] = {3'b0, 13'd4360, 3'b0, 13'd64};
+              4: begin
+                words[0]  = {3'b0, 13'd64, 3'b0, 13'd4104};
+                words[18] = 32'h0;
+              end
+              5: words[0] = {3'b0, 13'd4360, 3'b0, 13'd64};
+              // Above the picture limit even with a tile
+              6: wide_picture(words, 8200, 64, 0, 60);
+              // Reason 1 comes before 13 for the whole-picture tile
+              default: wide_picture(words, 8192, 4352, 0, 0);
             endcase
           end
           2: begin
@@ -673,6 +732,86 @@ module tb_regs #(
               default: begin
                 for (int s = 0; s < 8; s++)
                 write_step(15, s, 32'h0000_0010, {8'h0, 8'd1, 8'd2, 8'd2});
+              end
+            endcase
+          end
+          11: begin
+            words[18] = {8'b0, 8'd0, 9'b0, 7'd8};
+            case (variant)
+              1: words[18][23:16] = 8'd1;
+              2: words[18][6:0] = 7'd127;
+              // The last column of the widest picture, at the largest size
+              3: begin
+                wide_picture(words, 8192, 4352, 127, 0);
+                expected = 0;
+              end
+              4: begin
+                words[0]  = {3'b0, 13'd64, 3'b0, 13'd8};
+                words[18] = {8'b0, 8'd0, 9'b0, 7'd1};
+              end
+              // Reasons 7 and 10 come first
+              5: begin
+                words[3] = 32'h0;
+                expected = 7;
+              end
+              6: begin
+                words[17][1:0] = 2'd2;
+                expected = 10;
+              end
+              // Reason 11 comes before 12 and 13
+              7: words[18] = {8'b0, 8'd200, 9'b0, 7'd9};
+              default: ;
+            endcase
+          end
+          12: begin
+            case (variant)
+              0: words[18] = {8'b0, 8'd9, 9'b0, 7'd0};
+              1: words[18] = {8'b0, 8'd2, 9'b0, 7'd7};
+              2: begin
+                words[18] = {8'b0, 8'd1, 9'b0, 7'd7};
+                expected  = 0;
+              end
+              3: begin
+                words[18] = {8'b0, 8'd8, 9'b0, 7'd0};
+                expected  = 0;
+              end
+              4: wide_picture(words, 8192, 128, 100, 29);
+              // Reason 12 comes before 13
+              5: wide_picture(words, 8192, 128, 64, 100);
+              6: words[18] = {8'b0, 8'd255, 9'b0, 7'd0};
+              // Reason 6 comes first
+              default: begin
+                words[18] = {8'b0, 8'd9, 9'b0, 7'd0};
+                words[2][7:0] = 8'd0;
+                expected = 6;
+              end
+            endcase
+          end
+          13: begin
+            case (variant)
+              0: wide_picture(words, 8192, 64, 0, 65);
+              1: wide_picture(words, 8192, 64, 63, 0);
+              2: begin
+                wide_picture(words, 8192, 64, 64, 0);
+                expected = 0;
+              end
+              3: begin
+                wide_picture(words, 8192, 64, 0, 64);
+                expected = 0;
+              end
+              4: wide_picture(words, 4160, 64, 0, 65);
+              5: begin
+                wide_picture(words, 4160, 64, 1, 0);
+                expected = 0;
+              end
+              // Reason 1 comes first for the whole-picture tile
+              6: begin
+                wide_picture(words, 8192, 64, 0, 0);
+                expected = 1;
+              end
+              default: begin
+                wide_picture(words, 7680, 4320, 60, 0);
+                expected = 0;
               end
             endcase
           end
@@ -1176,8 +1315,8 @@ module tb_regs #(
   function automatic err_report_t random_report(input bit write);
     err_report_t report;
     report.stream = write ? ErrFieldOut : err_stream_e'($urandom_range(0, 4));
-    report.resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
-    report.addr = $urandom();
+    report.resp   = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
+    report.addr   = $urandom();
     return report;
   endfunction
 
@@ -1209,7 +1348,8 @@ module tb_regs #(
     expect_reg(RegBudgetInfo, 32'h0);
     repeat (3) pulse(budget_stop);
     read_reg(RegIntStatus, data);
-    check(data == (32'h1 << IntBudgetStop), $sformatf("INT_STATUS 0x%08x after budget stops", data));
+    check(data == (32'h1 << IntBudgetStop), $sformatf("INT_STATUS 0x%08x after budget stops", data
+          ));
     wait_cycles($urandom_range(5, 200));
     expect_reg(RegCycles, cycles);
     expect_reg(RegBudgetInfo, 32'h0);
@@ -1249,7 +1389,7 @@ module tb_regs #(
     run_job(803);
     job_end = 1'b1;
     @(negedge clk);
-    job_end = 1'b0;
+    job_end   = 1'b0;
     done_edge = cycle;
     check(done_edge - busy_edge == 1, $sformatf("job of %0d cycles", done_edge - busy_edge));
     expect_reg(RegCycles, 32'd1);
