@@ -527,20 +527,19 @@ HEVC's tile scan: row 0 from column F to L, then row 1, and so on. Every
 position at the ports is a picture position. Records carry picture CTU
 columns and raster indices, and the QP map, the source, the strips and the
 motion field are addressed as for a whole-picture job. For example, the CTU
-after (2, L) is (3, F). A tile job gives exactly the results of the
-whole-picture job for the tile's CTUs, except for the following rules at a
-tile edge that lies inside the picture (F above 0, or L below the last CTU
-column):
+after (2, L) is (3, F).
 
-* The search and refinement windows do not stop at the tile edge. A CTU next
-  to it searches its full range over reference samples of the neighbouring
-  tile, and samples are padded only at the picture's edges. The tile's first
-  and last CTU of each row fetch the extra strips this needs (see Reads).
-* Spatial prediction stops at the tile edge, as HEVC requires. A left CTU
-  outside the tile and line-buffer entries outside the tile are unavailable,
-  and the line-buffer wait looks only at CTUs of the tile (see Predictors).
-* Motion-field entries are read and written only at the tile's blocks, block
-  columns 4F to min(4L + 3, ceil(W/16) - 1).
+A tile edge inside the picture (F above 0, or L below the last CTU column)
+changes only spatial prediction, which stops there as HEVC requires. A left
+CTU outside the tile and line-buffer entries outside the tile are unavailable,
+and the line-buffer wait looks only at CTUs of the tile (see Predictors).
+Apart from that, each CTU's results are those it would get in a job over the
+whole picture. The search and refinement windows do not stop at the tile
+edge: a CTU next to it searches its full range over reference samples of the
+neighbouring tile, and samples are padded only at the picture's edges. The
+tile's first and last CTU of each row fetch the extra strips this needs (see
+Reads). Motion-field entries are read and written only at the tile's blocks,
+block columns 4F to min(4L + 3, ceil(W/16) - 1).
 
 Jobs on the tiles of one picture can run on different engines at the same
 time and share every buffer, because each writes only its own field blocks.
