@@ -217,11 +217,11 @@ module tme_out
     end else if (tok_accept) begin
       logic [9:0] room_x;
       logic [9:0] room_y;
-      logic [8:0] cols_left;
+      logic [9:0] cols_left;
       logic [7:0] rows_left;
       room_x = job_i.width[12:3] - {tok_i.ctu_x, 3'b000};
       room_y = job_i.height[12:3] - {tok_i.ctu_y, 3'b000};
-      cols_left = 9'(job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00});
+      cols_left = job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00};
       rows_left = 8'(job_i.block_rows - {tok_i.ctu_y, 2'b00});
       tok_q <= tok_i;
       info_q <= info_i;
@@ -229,7 +229,7 @@ module tme_out
       room_y_q <= (room_y > 10'd8) ? 4'd8 : room_y[3:0];
       raster_q <= row_raster_q + 16'(tok_i.ctu_x);
       ctu_addr_q <= row_addr_q + AxiAddrBits'({tok_i.ctu_x, 6'b0});
-      entries_q <= (cols_left > 9'd4) ? 3'd4 : cols_left[2:0];
+      entries_q <= (cols_left > 10'd4) ? 3'd4 : cols_left[2:0];
       rows_q <= (rows_left > 8'd4) ? 3'd4 : rows_left[2:0];
       last_ctu_q <= tok_i.last_col && tok_i.last_row;
     end
