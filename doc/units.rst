@@ -34,6 +34,16 @@ Every unit also sees the running job: ``job_i`` (``job_t``, stable while the job
 runs), ``job_start_i`` (one-cycle pulse when a job starts) and ``abort_i``
 (one-cycle pulse that starts an abort drain).
 
+``job_t`` holds the picture's counts (``ctu_cols``, ``ctu_rows``,
+``block_cols``, ``block_rows``) and the tile. ``tile_first_col`` and
+``tile_col_count`` are JOB_TILE as written, and tme_regs resolves them into
+``tile_cols``, ``tile_last_col`` and ``tile_ctus`` (tile columns times CTU
+rows) before the job starts, so a unit never needs to treat a count of 0.
+CTU positions in tokens, marks, array commands and H/V beats are picture
+positions of 7 bits each (``CtuColBits``, ``CtuRowBits``). Arrays indexed by a
+column inside the tile, such as the line buffer, are sized by
+``MaxTileCtuCols`` and ``MaxTileBlockCols``.
+
 tme_regs
 --------
 
