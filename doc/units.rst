@@ -350,10 +350,9 @@ the refinement window of every CTU from the oldest unreleased one
 (``window_done_i``) to the one last tokened. tme_hv does the same for the H
 and V slots against the search window of the CTU it searches.
 
-The strip and row positions are as wide as the picture allows, except the
-refinement request positions (``fme_*_x_i``, ``fme_*_y_i``), which stay 14
-bits signed as tme_fme drives them. In a picture wider than 8064 the reads of
-the last two CTU columns can start past column 8191 and do not fit that width.
+The refinement request positions (``fme_*_x_i``, ``fme_*_y_i``) stay 14 bits
+signed. A read at column 8191 lies right of every picture's last column, so
+all its 16 samples take that column, as they would for any read further right.
 
 tme_hv
 ------
