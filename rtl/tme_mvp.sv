@@ -2,9 +2,11 @@
 //
 // When the sequencer asks for a CTU's predictors, we wait until the row above has written the
 // line-buffer entries this CTU reads, then form the left, above and temporal predictors of the
-// five units one unit per cycle and fix the MVPs and lambda for the CTU. During the search every
-// candidate is costed and tracked, and at the end of the search the trackers are copied into the
-// free half of a double-buffered result RAM, which the output stage reads and releases.
+// five units one unit per cycle and fix the MVPs and lambda for the CTU. Only CTUs of the job's
+// tile serve as neighbours, and the line buffer and the marks are indexed from the tile's first
+// column. During the search every candidate is costed and tracked, and at the end of the search
+// the trackers are copied into the free half of a double-buffered result RAM, which the output
+// stage reads and releases.
 module tme_mvp
   import tme_pkg::*;
 #(
@@ -45,7 +47,9 @@ module tme_mvp
   localparam int unsigned PusD = Cfg.PusPerD;
   localparam int unsigned PusLane = Cfg.PusPerLane;
   localparam int unsigned IndexBits = $clog2(Pus);
-  localparam int unsigned CountBits = 12;
+  localparam int unsigned CountBits = $clog2(MaxTileCtuCols * MaxCtuRows + 1);
+  localparam int unsigned LineAddrBits = $clog2(MaxTileBlockCols);
+  localparam int unsigned TileColBits = $clog2(MaxTileCtuCols);
   localparam int unsigned LineEntryBits = 2 * ImvBits;
   localparam int unsigned ResultBits = $bits(imv_t) + RawSadBits + CostBits;
   localparam int unsigned ResultDepth = PusLane;
@@ -90,12 +94,19 @@ module tme_mvp
     return rounded[ImvBits-1:0];
   endfunction
 
+  // Tile columns of the line-buffer writes and the marks
+  logic [LineAddrBits-1:0] line_col;
+  logic [ TileColBits-1:0] mark_col;
+
+  assign line_col = LineAddrBits'(line_i.block_col - {job_i.tile_first_col, 2'b00});
+  assign mark_col = TileColBits'(mark_i.ctu_x - job_i.tile_first_col);
+
   // Job-wide state
-  logic [   CountBits-1:0]                 started_q;
-  logic [   CountBits-1:0]                 lines_done_q;
-  logic [MaxTileBlockCols-1:0]                 line_valid_q;
-  logic [             1:0][MaxTileCtuCols-1:0] marked_q;
-  logic [   CountBits-1:0]                 marks_seen_q;
+  logic [       CountBits-1:0]                     started_q;
+  logic [       CountBits-1:0]                     lines_done_q;
+  logic [MaxTileBlockCols-1:0]                     line_valid_q;
+  logic [                 1:0][MaxTileCtuCols-1:0] marked_q;
+  logic [       CountBits-1:0]                     marks_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,9 +121,9 @@ module tme_mvp
       marks_seen_q <= '0;
     end else begin
       if (line_done_i) lines_done_q <= lines_done_q + 1'b1;
-      if (line_valid_i) line_valid_q[line_i.block_col[7:0]] <= line_i.valid[Lane];
+      if (line_valid_i) line_valid_q[line_col] <= line_i.valid[Lane];
       if (mark_valid_i) begin
-        marked_q[mark_i.ctu_y[0]][6'(mark_i.ctu_x)] <= mark_i.marked;
+        marked_q[mark_i.ctu_y[0]][mark_col] <= mark_i.marked;
         marks_seen_q <= marks_seen_q + 1'b1;
       end
     end
@@ -120,7 +131,7 @@ module tme_mvp
 
   // Line buffer of the lane
   logic                     line_rd_en;
-  logic [              7:0] line_rd_addr;
+  logic [ LineAddrBits-1:0] line_rd_addr;
   logic [LineEntryBits-1:0] line_rd_data;
 
   tme_ram_1r1w #(
@@ -129,7 +140,7 @@ module tme_mvp
   ) u_line (
       .clk_i    (clk_i),
       .wr_en_i  (line_valid_i),
-      .wr_addr_i(line_i.block_col[7:0]),
+      .wr_addr_i(line_col),
       .wr_data_i({line_i.mv_y[Lane][ImvBits-1:0], line_i.mv_x[Lane][ImvBits-1:0]}),
       .rd_en_i  (line_rd_en),
       .rd_addr_i(line_rd_addr),
@@ -137,59 +148,62 @@ module tme_mvp
   );
 
   // Start: wait for the row above, then one unit per cycle
-  start_state_e                  start_state_q;
-  unit_e                         start_unit_q;
-  logic                          active_q;
-  logic                          line_wait;
-  logic                          start_take;
-  logic                          start_fire;
-  logic         [           5:0] ctu_x;
-  logic         [           5:0] ctu_y;
-  logic                          right_exists;
-  logic         [   ImvBits-1:0] above_col;
-  logic         [   ImvBits-1:0] block_x;
-  logic         [   ImvBits-1:0] block_y;
-  logic                          qx;
-  logic                          qy;
-  logic                          above_ok;
-  logic                          temporal_ok;
-  logic                          temporal_valid;
-  logic                          left_ok_q;
-  imv_t         [           2:0] left_q;
-  logic                          tracker_clear;
+  start_state_e                    start_state_q;
+  unit_e                           start_unit_q;
+  logic                            active_q;
+  logic                            line_wait;
+  logic                            start_take;
+  logic                            start_fire;
+  logic         [  CtuColBits-1:0] ctu_x;
+  logic         [  CtuRowBits-1:0] ctu_y;
+  logic                            right_exists;
+  logic         [ TileColBits-1:0] tile_col_q;
+  logic         [     ImvBits-1:0] above_col;
+  logic         [LineAddrBits-1:0] above_line;
+  logic         [     ImvBits-1:0] block_x;
+  logic         [     ImvBits-1:0] block_y;
+  logic                            qx;
+  logic                            qy;
+  logic                            above_ok;
+  logic                            temporal_ok;
+  logic                            temporal_valid;
+  logic                            left_ok_q;
+  imv_t         [             2:0] left_q;
+  logic                            tracker_clear;
 
-  logic                          pred_valid_q;
-  unit_e                         pred_unit_q;
-  logic                          pred_above_q;
-  logic                          pred_temporal_q;
-  logic signed  [ScaledBits-1:0] pred_product_x_q;
-  logic signed  [ScaledBits-1:0] pred_product_y_q;
+  logic                            pred_valid_q;
+  unit_e                           pred_unit_q;
+  logic                            pred_above_q;
+  logic                            pred_temporal_q;
+  logic signed  [  ScaledBits-1:0] pred_product_x_q;
+  logic signed  [  ScaledBits-1:0] pred_product_y_q;
 
-  logic                          part_load;
-  unit_e                         part_unit;
-  logic signed  [   LowBits-1:0] part_low_x_q;
-  logic signed  [   LowBits-1:0] part_low_y_q;
-  logic signed  [  HighBits-1:0] part_high_x_q;
-  logic signed  [  HighBits-1:0] part_high_y_q;
+  logic                            part_load;
+  unit_e                           part_unit;
+  logic signed  [     LowBits-1:0] part_low_x_q;
+  logic signed  [     LowBits-1:0] part_low_y_q;
+  logic signed  [    HighBits-1:0] part_high_x_q;
+  logic signed  [    HighBits-1:0] part_high_y_q;
 
-  imv_t         [  NumUnits-1:0] mvp_q;
-  logic         [           5:0] qp_q;
-  logic         [LambdaBits-1:0] lambda_q;
+  imv_t         [    NumUnits-1:0] mvp_q;
+  logic         [             5:0] qp_q;
+  logic         [  LambdaBits-1:0] lambda_q;
 
   // Unit codes past UnitQ3 read zero rather than past the end of the temporal blocks
-  temporal_t    [ UnitCodes-1:0] temporal_padded;
+  temporal_t    [   UnitCodes-1:0] temporal_padded;
 
   assign temporal_padded = (UnitCodes * $bits(temporal_t))'(fetch_i.temporal);
 
-  assign ctu_x = 6'(fetch_i.token.ctu_x);
-  assign ctu_y = 6'(fetch_i.token.ctu_y);
-  assign right_exists = 8'(ctu_x) + 8'd1 < job_i.ctu_cols;
+  assign ctu_x = fetch_i.token.ctu_x;
+  assign ctu_y = fetch_i.token.ctu_y;
+  assign right_exists = ctu_x != job_i.tile_last_col;
 
-  // Search of (x, y) waits for the line-buffer writes of (x, y-1) and (x+1, y-1)
+  // Search of (x, y) waits for the line-buffer writes of (x, y-1) and, inside the tile,
+  // (x+1, y-1). CTUs are started and written in the tile scan, one tile row of tile_cols apart.
   always_comb begin
     logic [CountBits-1:0] need;
     need = started_q + (right_exists ? CountBits'(2) : CountBits'(1));
-    line_wait = ctu_y != '0 && lines_done_q + CountBits'(job_i.ctu_cols) < need;
+    line_wait = ctu_y != '0 && lines_done_q + CountBits'(job_i.tile_cols) < need;
   end
 
   assign start_take = start_state_q == StartIdle && start_valid_i && !active_q && !line_wait;
@@ -202,23 +216,24 @@ module tme_mvp
     qx = start_unit_q == UnitQ1 || start_unit_q == UnitQ3;
     qy = start_unit_q == UnitQ2 || start_unit_q == UnitQ3;
     if (start_unit_q == UnitD) begin
-      above_col = {4'b0, ctu_x, 2'b00} + (right_exists ? ImvBits'(4) : ImvBits'(3));
-      block_x   = {4'b0, ctu_x, 2'b00} + ImvBits'(2);
-      block_y   = {4'b0, ctu_y, 2'b00} + ImvBits'(2);
+      above_col  = ImvBits'({ctu_x, 2'b00}) + (right_exists ? ImvBits'(4) : ImvBits'(3));
+      above_line = {tile_col_q, 2'b00} + (right_exists ? LineAddrBits'(4) : LineAddrBits'(3));
+      block_x    = ImvBits'({ctu_x, 2'b00}) + ImvBits'(2);
+      block_y    = ImvBits'({ctu_y, 2'b00}) + ImvBits'(2);
     end else begin
-      above_col = {4'b0, ctu_x, 2'b00} + {10'b0, qx, 1'b1};
-      block_x   = above_col;
-      block_y   = {4'b0, ctu_y, 2'b00} + {10'b0, qy, 1'b1};
+      above_col  = ImvBits'({ctu_x, 2'b00}) + ImvBits'({qx, 1'b1});
+      above_line = {tile_col_q, 2'b00} + LineAddrBits'({qx, 1'b1});
+      block_x    = above_col;
+      block_y    = ImvBits'({ctu_y, 2'b00}) + ImvBits'({qy, 1'b1});
     end
     temporal_valid = temporal_padded[start_unit_q].valid[Lane];
-    above_ok = ctu_y != '0 && above_col < ImvBits'(job_i.block_cols) &&
-        line_valid_q[above_col[7:0]];
+    above_ok = ctu_y != '0 && above_col < ImvBits'(job_i.block_cols) && line_valid_q[above_line];
     temporal_ok = job_i.temporal && temporal_valid &&
         block_x < ImvBits'(job_i.block_cols) && block_y < ImvBits'(job_i.block_rows);
   end
 
   assign line_rd_en   = start_state_q == StartUnits;
-  assign line_rd_addr = above_col[7:0];
+  assign line_rd_addr = above_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,7 +275,9 @@ module tme_mvp
   // Left predictors come from the trackers, which still hold the left CTU's results
   always_ff @(posedge clk_i) begin
     if (start_take) begin
-      left_ok_q <= ctu_x != '0 && !marked_q[ctu_y[0]][ctu_x-1'b1];
+      left_ok_q <= ctu_x != job_i.tile_first_col &&
+          !marked_q[ctu_y[0]][TileColBits'(ctu_x - job_i.tile_first_col - 1'b1)];
+      tile_col_q <= TileColBits'(ctu_x - job_i.tile_first_col);
       left_q[0] <= '{x: prior_o[UnitD].x <<< 2, y: prior_o[UnitD].y <<< 2};
       left_q[1] <= '{x: prior_o[UnitQ1].x <<< 2, y: prior_o[UnitQ1].y <<< 2};
       left_q[2] <= '{x: prior_o[UnitQ3].x <<< 2, y: prior_o[UnitQ3].y <<< 2};
@@ -509,8 +526,29 @@ module tme_mvp
 
   a_left_mark_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_take && ctu_x != '0 |-> marks_seen_q >= started_q)
+    start_take && ctu_x != job_i.tile_first_col |-> marks_seen_q >= started_q)
   else $error("tme_mvp lane %0d: left CTU's mark not settled at the start", Lane);
+
+  a_start_in_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_take |-> ctu_x >= job_i.tile_first_col && ctu_x <= job_i.tile_last_col)
+  else $error("tme_mvp lane %0d: CTU (%0d,%0d) outside the tile", Lane, ctu_x, ctu_y);
+
+  a_line_in_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_i |-> line_i.block_col >= {job_i.tile_first_col, 2'b00} &&
+        {1'b0, line_i.block_col} < {job_i.tile_last_col, 2'b00} + 10'd4)
+  else
+    $error(
+        "tme_mvp lane %0d: line-buffer write at block column %0d outside the tile",
+        Lane,
+        line_i.block_col
+    );
+
+  a_mark_in_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_valid_i |-> mark_i.ctu_x >= job_i.tile_first_col && mark_i.ctu_x <= job_i.tile_last_col)
+  else $error("tme_mvp lane %0d: mark of CTU column %0d outside the tile", Lane, mark_i.ctu_x);
 
   a_copy_after_tracking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copying_q |-> !pu_valid_i)
@@ -527,7 +565,7 @@ module tme_mvp
 
   a_line_read_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    line_rd_en && line_valid_i |-> line_i.block_col[7:0] != line_rd_addr)
+    line_rd_en && line_valid_i |-> line_col != line_rd_addr)
   else $error("tme_mvp lane %0d: line-buffer write meets the predictor read", Lane);
 
 endmodule

@@ -10,7 +10,7 @@ module tb_mvp #(
   localparam int unsigned Pus = Cfg.PusPerQuarter;
   localparam int unsigned PusD = Cfg.PusPerD;
   localparam int unsigned PusLane = Cfg.PusPerLane;
-  localparam int unsigned TimeoutCycles = 2_000_000;
+  localparam int unsigned TimeoutCycles = 4_000_000;
 
   typedef struct {
     int x;
@@ -111,6 +111,12 @@ module tb_mvp #(
   int                       left_used;
   int                       above_used;
   int                       temporal_used;
+  int                       left_cut;
+  int                       right_cut;
+  int                       edge_above_used;
+  int                       tile_jobs;
+  int                       slow_from;
+  int                       slow_to;
   logic    [LambdaBits-1:0] lambda_table    [       NumQp];
   bit                       line_ok         [MaxBlockCols];
   point_t                   line_mv         [MaxBlockCols];
@@ -188,8 +194,8 @@ module tb_mvp #(
     // Fetch token with random QP and temporal entries
     qp = pick(0, 63);
     fetch = '0;
-    fetch.token.ctu_x = 6'(cx);
-    fetch.token.ctu_y = 6'(cy);
+    fetch.token.ctu_x = CtuColBits'(cx);
+    fetch.token.ctu_y = CtuRowBits'(cy);
     fetch.qp = 6'(qp);
     for (int u = 0; u < NumUnits; u++) begin
       fetch.temporal[u].valid = 2'($urandom);
@@ -205,18 +211,20 @@ module tb_mvp #(
     @(negedge clk);
     start_valid = 1'b0;
 
-    // Wait rule
+    // Wait rule, over the CTUs of the tile
     if (cy > 0) begin
       int need;
-      need = index - int'(job.ctu_cols) + ((cx + 1 < int'(job.ctu_cols)) ? 2 : 1);
+      need = index - int'(job.tile_cols) + ((cx < int'(job.tile_last_col)) ? 2 : 1);
       if (lines_at_start < need)
         fail($sformatf(
              "CTU (%0d,%0d) started after %0d line writes, needs %0d", cx, cy, lines_at_start, need
              ));
     end
 
-    // Predictors of the model
-    left_ok = cx > 0 && !marked[cy][cx-1];
+    // Predictors of the model. Neighbours outside the tile are unavailable.
+    left_ok = cx > int'(job.tile_first_col) && !marked[cy][cx-1];
+    if (cx == int'(job.tile_first_col) && cx > 0) left_cut++;
+    if (cy > 0 && cx == int'(job.tile_last_col) && cx + 1 < int'(job.ctu_cols)) right_cut++;
     for (int u = 0; u < NumUnits; u++) begin
       int     col;
       int     bx;
@@ -227,7 +235,7 @@ module tb_mvp #(
       int     source;
       source  = (u == 0) ? 0 : (u <= 2) ? pu_base(2) : pu_base(4);
       left[u] = '{4 * previous.pu[source].x, 4 * previous.pu[source].y};
-      if (u == 0) col = (cx + 1 < int'(job.ctu_cols)) ? 4 * cx + 4 : 4 * cx + 3;
+      if (u == 0) col = (cx < int'(job.tile_last_col)) ? 4 * cx + 4 : 4 * cx + 3;
       else col = 4 * cx + 2 * ((u - 1) % 2) + 1;
       above_ok = cy > 0 && col < int'(job.block_cols) && line_ok[col];
       above = line_mv[col];
@@ -250,6 +258,8 @@ module tb_mvp #(
         mvp[u] = above;
         spatial[u] = above;
         above_used++;
+        if (u == 0 && cx == int'(job.tile_last_col) && cx + 1 < int'(job.ctu_cols))
+          edge_above_used++;
       end else begin
         mvp[u] = temporal[u];
         spatial[u] = '{0, 0};
@@ -390,8 +400,8 @@ module tb_mvp #(
     // Settled mark of this CTU
     marked[cy][cx] = pick(0, 4) == 0;
     mark = '0;
-    mark.ctu_x = 6'(cx);
-    mark.ctu_y = 6'(cy);
+    mark.ctu_x = CtuColBits'(cx);
+    mark.ctu_y = CtuRowBits'(cy);
     mark.marked = marked[cy][cx];
     mark_valid = 1'b1;
     @(negedge clk);
@@ -402,8 +412,10 @@ module tb_mvp #(
   task automatic output_stage(int count, bit slow);
     for (int n = 0; n < count; n++) begin
       result_t expected;
+      int      delay;
       while (results.size() == 0) @(negedge clk);
-      repeat (slow ? pick(300, 1500) : pick(0, 60)) @(negedge clk);
+      delay = (slow || (n >= slow_from && n < slow_to)) ? pick(300, 1500) : pick(0, 60);
+      repeat (delay) @(negedge clk);
       expected = results.pop_front();
       for (int p = 0; p < PusLane; p++) begin
         best_t best;
@@ -457,43 +469,119 @@ module tb_mvp #(
 
   always @(posedge clk) if (track_valid) tracks_seen++;
 
-  task automatic run_job(int index);
+  // Job fields and the tile as the register block resolves them, a count of 0 running through
+  // the picture's last CTU column
+  task automatic set_job(int index, int width, int height, int first, int count);
     int cols;
     int rows;
-    int width;
-    int height;
-    cols = (index % 2 == 1) ? pick(1, 2) : pick(1, 6);
-    rows = pick(1, 3);
-    width = 64 * cols - 8 * pick(0, 7);
-    height = 64 * rows - 8 * pick(0, 7);
+    cols = (width + 63) / 64;
+    rows = (height + 63) / 64;
     job = '0;
     job.tag = 16'(index);
-    job.width = 13'(width);
-    job.height = 13'(height);
-    job.ctu_cols = 7'(cols);
-    job.ctu_rows = 6'(rows);
-    job.block_cols = 9'((width + 15) / 16);
-    job.block_rows = 8'((height + 15) / 16);
-    job.temporal = pick(0, 3) != 0;
-    job.tscale[0] = 16'(pick(0, 3) == 0 ? pick(-32768, 32767) : pick(-600, 600));
-    job.tscale[1] = 16'(pick(0, 3) == 0 ? pick(-32768, 32767) : pick(-600, 600));
-    foreach (lambda_table[q])
-      lambda_table[q] = LambdaBits'(pick(0, 3) == 0 ? pick(0, 65535) : pick(0, 400));
+    job.width = WidthBits'(width);
+    job.height = HeightBits'(height);
+    job.ctu_cols = CtuColCountBits'(cols);
+    job.ctu_rows = CtuRowCountBits'(rows);
+    job.block_cols = BlockColCountBits'((width + 15) / 16);
+    job.block_rows = BlockRowCountBits'((height + 15) / 16);
+    job.tile_first_col = CtuColBits'(first);
+    job.tile_col_count = 8'(count);
+    job.tile_cols = CtuColCountBits'(count == 0 ? cols - first : count);
+    job.tile_last_col = CtuColBits'(first + int'(job.tile_cols) - 1);
+    job.tile_ctus = CtuCountBits'(int'(job.tile_cols) * rows);
+  endtask
+
+  // The tile's CTUs in the tile scan, beside the output stage
+  task automatic run_tile(int index, bit slow);
+    int first;
+    int cols;
+    int rows;
+    first = int'(job.tile_first_col);
+    cols  = int'(job.tile_cols);
+    rows  = int'(job.ctu_rows);
     foreach (line_ok[c]) line_ok[c] = 0;
     lines_sent = 0;
-    $display("tb_mvp: job %0d, %0dx%0d, temporal %0d", index, width, height, job.temporal);
+    $display("tb_mvp: job %0d, %0dx%0d, tile %0d+%0d, temporal %0d", index, job.width, job.height,
+             first, cols, job.temporal);
     job_start = 1'b1;
     @(negedge clk);
     job_start = 1'b0;
     fork
       for (int cy = 0; cy < rows; cy++) begin
-        for (int cx = 0; cx < cols; cx++) run_ctu(cx, cy, cy * cols + cx);
+        for (int cx = 0; cx < cols; cx++) run_ctu(first + cx, cy, cy * cols + cx);
       end
-      output_stage(cols * rows, index % 2 == 1);
+      output_stage(cols * rows, slow);
     join
   endtask
 
+  task automatic draw_job_values();
+    job.temporal  = pick(0, 3) != 0;
+    job.tscale[0] = 16'(pick(0, 3) == 0 ? pick(-32768, 32767) : pick(-600, 600));
+    job.tscale[1] = 16'(pick(0, 3) == 0 ? pick(-32768, 32767) : pick(-600, 600));
+    foreach (lambda_table[q])
+      lambda_table[q] = LambdaBits'(pick(0, 3) == 0 ? pick(0, 65535) : pick(0, 400));
+  endtask
+
+  task automatic run_job(int index);
+    int cols;
+    int rows;
+    int width;
+    int height;
+    cols   = (index % 2 == 1) ? pick(1, 2) : pick(1, 6);
+    rows   = pick(1, 3);
+    width  = 64 * cols - 8 * pick(0, 7);
+    height = 64 * rows - 8 * pick(0, 7);
+    set_job(index, width, height, 0, 0);
+    draw_job_values();
+    run_tile(index, index % 2 == 1);
+  endtask
+
+  // A tile job of a picture of cols x rows CTUs, its last column and row cut by up to 56 samples
+  task automatic run_tile_job(int cols, int rows, int first, int count, bit slow);
+    int width;
+    int height;
+    width  = 64 * cols - (cols < MaxCtuCols ? 8 * pick(0, 7) : 0);
+    height = 64 * rows - (rows < MaxCtuRows ? 8 * pick(0, 7) : 0);
+    set_job(NumJobs + tile_jobs, width, height, first, count);
+    draw_job_values();
+    run_tile(NumJobs + tile_jobs, slow);
+    tile_jobs++;
+  endtask
+
+  // Tiles at the left, middle and right, one-column tiles, a picture of 68 CTU rows and pictures
+  // wider than 4096 samples. Jobs follow each other without a reset, so every tile starts from
+  // the line buffer and marks of a job with another tile.
+  task automatic run_tiles();
+    run_tile_job(6, 3, 0, 2, 1);
+    run_tile_job(6, 3, 2, 2, 0);
+    run_tile_job(6, 3, 4, 0, 1);
+    run_tile_job(6, 3, 3, 1, 0);
+    run_tile_job(6, 3, 5, 1, 1);
+    run_tile_job(3, MaxCtuRows, 1, 1, 0);
+    run_tile_job(MaxCtuCols, 2, MaxTileCtuCols, MaxTileCtuCols, 0);
+    run_tile_job(120, 2, 0, 60, 1);
+    run_tile_job(120, 2, 60, 0, 0);
+    run_tile_job(MaxCtuCols, 3, MaxCtuCols - 1, 1, 1);
+    run_tile_job(MaxCtuCols - 1, 2, 99, 0, 0);
+
+    // The widest tile over the tallest picture has more CTUs than 12 bits count, and the output
+    // stage lags around the 4096th, where the wait rule would first go wrong with a narrow count
+    slow_from = 4096 - 2 * MaxTileCtuCols;
+    slow_to   = 4096 + 2 * MaxTileCtuCols;
+    run_tile_job(MaxCtuCols, MaxCtuRows, 30, MaxTileCtuCols, 0);
+    slow_from = 0;
+    slow_to   = 0;
+    for (int n = 0; n < 4; n++) begin
+      int cols;
+      int first;
+      cols  = pick(2, 10);
+      first = pick(0, cols - 1);
+      run_tile_job(cols, pick(2, 4), first, pick(0, 1) == 0 ? 0 : pick(1, cols - first), n % 2);
+    end
+  endtask
+
   initial begin
+    string scenario;
     #1 rst_n = 1'b0;
     job = '0;
     job_start = 1'b0;
@@ -513,13 +601,36 @@ module tb_mvp #(
     res_release = 1'b0;
     cycle = 0;
     errors = 0;
+    left_cut = 0;
+    right_cut = 0;
+    edge_above_used = 0;
+    tile_jobs = 0;
+    slow_from = 0;
+    slow_to = 0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     foreach (lambda_table[q]) lambda_table[q] = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     for (int j = 0; j < NumJobs; j++) run_job(j);
+    if (scenario == "tile") run_tiles();
     repeat (10) @(negedge clk);
     if (ctus_checked == 0 || results_checked == 0) fail("nothing was checked");
+    if (scenario == "tile" && (left_cut == 0 || right_cut == 0 || edge_above_used == 0))
+      fail($sformatf(
+           "tile edges not exercised: %0d left, %0d above-right cut, %0d above at the edge",
+           left_cut,
+           right_cut,
+           edge_above_used
+           ));
+    if (scenario == "tile")
+      $display(
+          "tb_mvp: %0d tile jobs, left cut %0d, above-right cut %0d, above at the edge %0d",
+          tile_jobs,
+          left_cut,
+          right_cut,
+          edge_above_used
+      );
     $display("tb_mvp: %0d CTUs, %0d PU results, MVPs from left %0d, above %0d, temporal %0d",
              ctus_checked, results_checked, left_used, above_used, temporal_used);
     if (errors != 0) $fatal(1, "tb_mvp: FAIL, %0d errors", errors);
