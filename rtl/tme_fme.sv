@@ -65,8 +65,8 @@ module tme_fme
     output bi_block_t [     Slots-1:0] bi_o,
     output logic      [LambdaBits-1:0] bi_lambda_o,
 
-    output logic [5:0] ctu_y_o,
-    output logic       src_buffer_o,
+    output logic [CtuRowBits-1:0] ctu_y_o,
+    output logic                  src_buffer_o,
 
     output logic idle_o
 );
@@ -280,7 +280,7 @@ module tme_fme
     end
   end
 
-  assign ctu_y_o = 6'(tok_q.ctu_y);
+  assign ctu_y_o = tok_q.ctu_y;
   assign out_tok_o = tok_q;
   assign out_info_o = info_q;
 
@@ -423,8 +423,8 @@ module tme_fme
         .id_i          (load_id),
         .ctx_i         (ctx[load_buffer]),
         .buffer_i      (load_buffer),
-        .ctu_x_i       (6'(tok_q.ctu_x)),
-        .ctu_y_i       (6'(tok_q.ctu_y)),
+        .ctu_x_i       (tok_q.ctu_x),
+        .ctu_y_i       (tok_q.ctu_y),
         .height_i      (job_i.height),
         .phase_i       (phase_q),
         .busy_o        (load_busy[slot]),

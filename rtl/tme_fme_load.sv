@@ -23,15 +23,15 @@ module tme_fme_load
     input logic rst_ni,
     input logic clear_i,
 
-    input  logic                       start_i,
-    input  group_id_t                  id_i,
-    input  group_ctx_t                 ctx_i,
-    input  logic       [          1:0] buffer_i,
-    input  logic       [          5:0] ctu_x_i,
-    input  logic       [          5:0] ctu_y_i,
-    input  logic       [         12:0] height_i,
-    input  logic       [PhaseBits-1:0] phase_i,
-    output logic                       busy_o,
+    input  logic                        start_i,
+    input  group_id_t                   id_i,
+    input  group_ctx_t                  ctx_i,
+    input  logic       [           1:0] buffer_i,
+    input  logic       [CtuColBits-1:0] ctu_x_i,
+    input  logic       [CtuRowBits-1:0] ctu_y_i,
+    input  logic       [HeightBits-1:0] height_i,
+    input  logic       [ PhaseBits-1:0] phase_i,
+    output logic                        busy_o,
 
     output logic                                  ref_next_en_o,
     output logic signed [         13:0]           ref_next_x_o,
@@ -98,6 +98,8 @@ module tme_fme_load
   region_part_t part_q;
   region_t ahead_q;
   imv_t ahead_mv_q;
+  logic signed [13:0] ahead_x_q;
+  logic signed [13:0] x_q;
 
   assign regions = group_regions(Cfg, group_kind(id_q));
   assign next_region = region_q + 7'(Slots);
@@ -111,6 +113,19 @@ module tme_fme_load
   localparam int unsigned PatchMargin = (PatchSide - BlockSide) / 2;
   localparam int unsigned Rows = full_rows(Cfg);
 
+  // Left column of a patch in the picture. A read at or right of column 8191 takes only the
+  // picture's last column, so we stop there rather than wrap the 14-bit port in an 8192-wide
+  // picture. The column is registered with the region, which keeps the adders off the presented
+  // read.
+  localparam logic signed [14:0] XLast = 15'(2 ** 13 - 1);
+
+  function automatic logic signed [13:0] patch_x(logic [CtuColBits-1:0] ctu_x, logic [5:0] offset,
+                                                 logic signed [ImvBits-1:0] mv_x);
+    logic signed [14:0] x;
+    x = $signed({2'b00, ctu_x, 6'd0}) + $signed({9'd0, offset}) + 15'(mv_x) - 15'(PatchMargin);
+    return (x > XLast) ? 14'(XLast) : 14'(x);
+  endfunction
+
   logic signed [14:0] ctu_top;
   logic signed [14:0] ring_top;
   logic signed [14:0] picture_last;
@@ -121,7 +136,7 @@ module tme_fme_load
   logic signed [14:0] patch_bottom;
   logic signed [14:0] span_end;
 
-  assign ctu_top = $signed({3'd0, ctu_y_i, 6'd0});
+  assign ctu_top = 15'($signed({1'b0, ctu_y_i, 6'd0}));
   assign ring_top = ctu_top - 15'(Above);
   assign picture_last = $signed({2'b00, height_i}) - 15'sd1;
 
@@ -165,6 +180,7 @@ module tme_fme_load
     part_q <= region_start(Cfg, id_q, look_q, ctx_q);
     ahead_q <= desc;
     ahead_mv_q <= next_mv;
+    ahead_x_q <= patch_x(ctu_x_i, desc.x, next_mv.x);
     ahead_start_q <= span_start;
     ahead_skip_q <= span_skip;
     ahead_last_q <= span_last;
@@ -185,6 +201,7 @@ module tme_fme_load
       src_done_q <= '0;
       desc_q <= '0;
       mv_q <= '0;
+      x_q <= '0;
       span_start_q <= '0;
       span_skip_q <= '0;
       span_last_q <= '0;
@@ -212,6 +229,7 @@ module tme_fme_load
         LoadFirst: begin
           desc_q <= ahead_q;
           mv_q <= ahead_mv_q;
+          x_q <= ahead_x_q;
           look_q <= next_region;
           span_start_q <= ahead_start_q;
           span_skip_q <= ahead_skip_q;
@@ -229,6 +247,7 @@ module tme_fme_load
           if (complete) begin
             desc_q <= ahead_q;
             mv_q <= ahead_mv_q;
+            x_q <= ahead_x_q;
             span_start_q <= ahead_start_q;
             span_skip_q <= ahead_skip_q;
             span_last_q <= ahead_last_q;
@@ -303,8 +322,7 @@ module tme_fme_load
 
   assign complete = state_q == LoadRead && row_q == 4'(PatchSide - 1) &&
       (!desc_q.valid || (&ref_done && &src_done));
-  assign ref_rd_x_o = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, desc_q.x})) +
-      14'(mv_q.x) - 14'(PatchMargin);
+  assign ref_rd_x_o = x_q;
   assign ref_rd_y_o = 14'(span_start_q) + 14'(ref_row);
 
   assign src_rd_x_o = desc_q.x;
@@ -340,7 +358,6 @@ module tme_fme_load
   logic [4:0] fresh_pick;
   logic fresh;
   logic fresh_live;
-  logic signed [13:0] fresh_x;
 
   always_comb begin
     open_below = '0;
@@ -365,13 +382,11 @@ module tme_fme_load
   assign fresh = state_q == LoadFirst || region_ends;
   assign fresh_live = ahead_q.valid &&
       ((state_q == LoadFirst) ? region_q < regions : next_region < regions);
-  assign fresh_x = 14'(signed'({1'b0, ctu_x_i, 6'd0})) + 14'(signed'({1'b0, ahead_q.x})) +
-      14'(ahead_mv_q.x) - 14'(PatchMargin);
 
   always_comb begin
     if (fresh) begin
       ref_next_en_o = fresh_live && fresh_pick[4];
-      ref_next_x_o  = fresh_x;
+      ref_next_x_o  = ahead_x_q;
       ref_next_y_o  = 14'(ahead_start_q) + 14'(fresh_pick[3:0]);
     end else begin
       ref_next_en_o = active && stay_pick[4];
@@ -439,7 +454,7 @@ module tme_fme_load
   assign busy_o = state_q != LoadIdle || ref_valid_q || src_valid_q || write_q || last_q;
 
   logic unused;
-  assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q.y};
+  assign unused = ^{desc_q.gp, desc_q.cu, desc_q.pu, desc_q.mask, desc_q.quad, mv_q};
 
   // Every read was presented in the cycle before, and after a cycle without a refusal or a clear
   // the loader makes exactly the reads it presented
@@ -477,9 +492,11 @@ module tme_fme_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != LoadIdle |-> $stable(
       ctu_y_i
   ) && $stable(
+      ctu_x_i
+  ) && $stable(
       height_i
   ))
-  else $error("tme_fme_load: CTU row or picture height changed while loading");
+  else $error("tme_fme_load: CTU position or picture height changed while loading");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LoadIdle)

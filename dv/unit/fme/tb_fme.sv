@@ -9,11 +9,8 @@ module tb_fme #(
   localparam int Slots = Cfg.FmeRate / 64;
   localparam int Bits = Cfg.SampleBits;
   localparam int PusLane = Cfg.PusPerLane;
-  localparam int Width = 200;
-  localparam int Height = 136;
-  localparam int Stride = 512;
   localparam int SrcBase = 'h1000;
-  localparam int RefBase = 'h100000;
+  localparam int MemBytes = 'h20_0000;
   localparam int TimeoutCycles = 400_000;
 
   import "DPI-C" function void tb_mem_init(input int unsigned bytes);
@@ -109,7 +106,7 @@ module tb_fme #(
   logic bi_ready;
   bi_block_t [Slots-1:0] bi;
   logic [LambdaBits-1:0] bi_lambda;
-  logic [5:0] fme_ctu_y;
+  logic [CtuRowBits-1:0] fme_ctu_y;
   logic src_buffer;
 
   tme_fme #(
@@ -163,9 +160,32 @@ module tb_fme #(
 
   always #1 clk = !clk;
 
-  // Pictures
-  int unsigned src_pic[Height][Width];
-  int unsigned ref_pic[Height][Width];
+  // Pictures, 200x136 unless a scenario asks for another size
+  int Width = 200;
+  int Height = 136;
+  int Stride = 512;
+  int RefBase = 'h100000;
+  int unsigned src_pic[];
+  int unsigned ref_pic[];
+
+  // A picture of another size gets a stride that holds a 10-bit row, and the reference plane
+  // follows the source plane in a memory image large enough for both
+  task automatic set_picture(int width, int height);
+    Width   = width;
+    Height  = height;
+    Stride  = (2 * width + 511) / 512 * 512;
+    RefBase = (SrcBase + Stride * height + 'hFFF) / 'h1000 * 'h1000;
+    if (RefBase < 'h100000) RefBase = 'h100000;
+    tb_mem_init(RefBase + Stride * height > MemBytes ? RefBase + Stride * height : MemBytes);
+  endtask
+
+  function automatic int unsigned src_at(int y, int x);
+    return src_pic[y*Width+x];
+  endfunction
+
+  function automatic int unsigned ref_at(int y, int x);
+    return ref_pic[y*Width+x];
+  endfunction
 
   function automatic int clamp(int v, int low, int high);
     return v < low ? low : (v > high ? high : v);
@@ -177,16 +197,28 @@ module tb_fme #(
       ref_rd_data[slot] <= 'x;
       src_rd_data[slot] <= 'x;
       if (ref_rd_en[slot] && ref_rd_gnt[slot]) begin
+        if (ref_rd_x[slot] > 14'sd4095) far_reads++;
+        if (ref_rd_x[slot] == 14'sd8191) last_column_reads++;
+        if (ref_rd_y[slot] > 14'sd4095) deep_reads++;
         for (int i = 0; i < PatchSide; i++) begin
-          ref_rd_data[slot][i] <= Bits'(ref_pic[clamp(int'($signed(ref_rd_y[slot])), 0, Height-1)][
-                                        clamp(int'($signed(ref_rd_x[slot]))+i, 0, Width-1)]);
+          ref_rd_data[slot][i] <= Bits'(ref_at(
+              clamp(
+                  int'($signed(ref_rd_y[slot])), 0, Height - 1
+              ),
+              clamp(
+                  int'($signed(ref_rd_x[slot])) + i, 0, Width - 1)
+          ));
         end
       end
       if (src_rd_en[slot] && src_rd_gnt[slot]) begin
         for (int i = 0; i < BlockSide; i++) begin
-          src_rd_data[slot][i] <=
-              Bits'(src_pic[clamp(64*int'(tok_held.ctu_y)+int'(src_rd_y[slot]), 0, Height-1)][
-                    clamp(64*int'(tok_held.ctu_x)+int'(src_rd_x[slot])+i, 0, Width-1)]);
+          src_rd_data[slot][i] <= Bits'(src_at(
+              clamp(
+                  64 * int'(tok_held.ctu_y) + int'(src_rd_y[slot]), 0, Height - 1
+              ),
+              clamp(
+                  64 * int'(tok_held.ctu_x) + int'(src_rd_x[slot]) + i, 0, Width - 1)
+          ));
         end
       end
     end
@@ -332,9 +364,13 @@ module tb_fme #(
   int metric;
   int clip;
   int lambda;
-  int metrics_seen [2];
+  int metrics_seen[2];
   int clipped_jobs;
   int bi_all;
+  bit full_range;
+  int far_reads;
+  int last_column_reads;
+  int deep_reads;
 
   function automatic int draw(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -342,33 +378,33 @@ module tb_fme #(
 
   task automatic make_pictures(int flat);
     int max_value = bit10 ? 1023 : 255;
+    src_pic = new[Width * Height];
+    ref_pic = new[Width * Height];
     for (int y = 0; y < Height; y++) begin
       for (int x = 0; x < Width; x++) begin
         int base = (3 * x + 5 * y + ((x * y) >> 4)) % (max_value + 1);
-        ref_pic[y][x] = flat ? max_value / 2 : clamp(base + draw(-20, 20), 0, max_value);
-        src_pic[y][x] = flat ? max_value / 2 : clamp(
-            int'(ref_pic[clamp(
-                y+3, 0, Height-1
-            )][clamp(
-                x-5, 0, Width-1
-            )]) + draw(
+        ref_pic[y*Width+x] = flat ? max_value / 2 : clamp(base + draw(-20, 20), 0, max_value);
+        src_pic[y*Width+x] = flat ? max_value / 2 : clamp(
+            int'(ref_at(
+                clamp(y + 3, 0, Height - 1), clamp(x - 5, 0, Width - 1)
+            )) + draw(
                 -12, 12
             ),
             0,
             max_value
         );
-        if (!flat && draw(0, 99) == 0) src_pic[y][x] = draw(0, max_value);
+        if (!flat && draw(0, 99) == 0) src_pic[y*Width+x] = draw(0, max_value);
       end
     end
     for (int y = 0; y < Height; y++) begin
       for (int x = 0; x < Width; x++) begin
         int unsigned s_addr = SrcBase + (bit10 ? 2 : 1) * x + Stride * y;
         int unsigned r_addr = RefBase + (bit10 ? 2 : 1) * x + Stride * y;
-        tb_mem_write8(s_addr, src_pic[y][x] & 255);
-        tb_mem_write8(r_addr, ref_pic[y][x] & 255);
+        tb_mem_write8(s_addr, src_at(y, x) & 255);
+        tb_mem_write8(r_addr, ref_at(y, x) & 255);
         if (bit10) begin
-          tb_mem_write8(s_addr + 1, src_pic[y][x] >> 8);
-          tb_mem_write8(r_addr + 1, ref_pic[y][x] >> 8);
+          tb_mem_write8(s_addr + 1, src_at(y, x) >> 8);
+          tb_mem_write8(r_addr + 1, ref_at(y, x) >> 8);
         end
       end
     end
@@ -385,14 +421,19 @@ module tb_fme #(
       if (clip != 0) clipped_jobs++;
     end
     bit10 = Large ? draw(0, 1) : 0;
-    amp = Large ? draw(0, 1) : 0;
-    range_x = draw(1, 4) == 1 ? Cfg.RangeX : draw(8, Cfg.RangeX);
-    range_y = draw(1, 4) == 1 ? Cfg.RangeY : draw(8, Cfg.RangeY);
+    amp   = Large ? draw(0, 1) : 0;
+    if (full_range) begin
+      range_x = Cfg.RangeX;
+      range_y = Cfg.RangeY;
+    end else begin
+      range_x = draw(1, 4) == 1 ? Cfg.RangeX : draw(8, Cfg.RangeX);
+      range_y = draw(1, 4) == 1 ? Cfg.RangeY : draw(8, Cfg.RangeY);
+    end
     tb_fme_setup(int'(Large), Width, Height, bit10, range_x, range_y, amp, metric, clip);
     make_pictures(flat);
     job = '0;
-    job.width = 13'(Width);
-    job.height = 13'(Height);
+    job.width = WidthBits'(Width);
+    job.height = HeightBits'(Height);
     job.bit10 = 1'(bit10);
     job.num_refs = bi_job ? 2'd2 : 2'd1;
     job.bi = 1'(bi_job);
@@ -402,8 +443,13 @@ module tb_fme #(
     job.satd_clip = ClipBits'(clip);
     job.range_x = 8'(range_x);
     job.range_y = 8'(range_y);
-    job.ctu_cols = 7'((Width + 63) / 64);
-    job.ctu_rows = 6'((Height + 63) / 64);
+    job.ctu_cols = CtuColCountBits'((Width + 63) / 64);
+    job.ctu_rows = CtuRowCountBits'((Height + 63) / 64);
+    job.block_cols = BlockColCountBits'((Width + 15) / 16);
+    job.block_rows = BlockRowCountBits'((Height + 15) / 16);
+    job.tile_cols = job.ctu_cols;
+    job.tile_last_col = CtuColBits'(job.ctu_cols - 1'b1);
+    job.tile_ctus = CtuCountBits'(int'(job.ctu_cols) * int'(job.ctu_rows));
     @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);
@@ -453,12 +499,12 @@ module tb_fme #(
     bi_beats = 0;
 
     tok = '0;
-    tok.ctu_x = 6'(cx);
-    tok.ctu_y = 6'(cy);
+    tok.ctu_x = CtuColBits'(cx);
+    tok.ctu_y = CtuRowBits'(cy);
     tok_held = tok;
     mark = '0;
-    mark.ctu_x = 6'(cx);
-    mark.ctu_y = 6'(cy);
+    mark.ctu_x = CtuColBits'(cx);
+    mark.ctu_y = CtuRowBits'(cy);
     @(negedge clk);
     mark_valid = 1'b1;
     @(negedge clk);
@@ -577,7 +623,11 @@ module tb_fme #(
     unmade_reads = 0;
     read_errors = 0;
     void'($value$plusargs("seed=%d", seed));
-    tb_mem_init(32'h0020_0000);
+    tb_mem_init(MemBytes);
+    full_range = 0;
+    far_reads = 0;
+    last_column_reads = 0;
+    deep_reads = 0;
     job_start = 1'b0;
     abort = 1'b0;
     tok_valid = 1'b0;
@@ -620,8 +670,36 @@ module tb_fme #(
     start_job(0, 0);
     run_ctu(2, 0, 0, 0);
 
-    if (releases < 4 + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0) ||
-        releases > 4 + aborts + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0)) begin
+    // CTUs at the far right of an 8192-wide picture, on both sides of its middle, and in the
+    // last rows of a picture of 68 CTU rows, at the full range with edge MVs. Reads past column
+    // 8191 are presented at 8191.
+    if (scenario == "tile") begin
+      full_range = 1;
+      set_picture(8192, 136);
+      start_job(1, 0, -1, -1, int'(Large));
+      run_ctu(127, 1, 1, 1);
+      run_ctu(64, 2, 1, 1);
+      start_job(1, 0);
+      run_ctu(63, 0, 1, 1);
+      run_ctu(126, 2, 1, 1);
+      set_picture(200, 4352);
+      start_job(1, 0, -1, -1, int'(Large));
+      run_ctu(3, 67, 1, 1);
+      run_ctu(0, 64, 1, 1);
+      full_range = 0;
+      if (far_reads == 0 || last_column_reads == 0 || deep_reads == 0) begin
+        $error("tb_fme: %0d reads right of 4095, %0d at 8191, %0d below row 4095", far_reads,
+               last_column_reads, deep_reads);
+        errors++;
+      end
+      $display("tb_fme: %0d reads right of 4095, %0d at 8191, %0d below row 4095", far_reads,
+               last_column_reads, deep_reads);
+    end
+
+    if (releases < 4 + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0) +
+            (scenario == "tile" ? 6 : 0) ||
+        releases > 4 + aborts + (scenario == "long" ? 2 : 0) + (scenario == "abort" ? 1 : 0) +
+            (scenario == "tile" ? 6 : 0)) begin
       $error("tb_fme: %0d upstream releases", releases);
       errors++;
     end

@@ -56,8 +56,8 @@ module tme_fme_synth
     output bi_block_t [     Slots-1:0] bi_o,
     output logic      [LambdaBits-1:0] bi_lambda_o,
 
-    output logic [5:0] ctu_y_o,
-    output logic       src_buffer_o,
+    output logic [CtuRowBits-1:0] ctu_y_o,
+    output logic                  src_buffer_o,
 
     output logic idle_o
 );
