@@ -345,6 +345,18 @@ tme_mvp
 One per lane. Line buffer of the lane, left results, MVP and predictors,
 lambda, the trackers of all PUs of the lane and the double-buffered results.
 
+The unit sees only the CTUs of the job's tile, in the tile scan, and every
+position at its ports is a picture position (the fetch token, the marks and
+``line_i.block_col``). The line buffer (256 entries) and the marked flags of
+two CTU rows (64 each) are indexed from the tile's first CTU column F, so we
+subtract 4F from a block column and F from a CTU column on the way in. A tile
+of up to 64 columns can therefore lie anywhere in a picture of 128. The left
+CTU of column F is never a predictor, the D unit reads block column 4cx+3
+instead of 4cx+4 at the tile's last column L, and the wait for the row above
+counts the tile's CTUs, ``tile_cols`` per row. The start and line counts are
+13 bits wide, enough for a tile of 64 x 68 CTUs. With the whole-picture tile
+(F = 0) all of this reduces to the earlier rules, cycle for cycle.
+
 The trackers are kept in flops. Every candidate reads, compares and rewrites
 the trackers of all PUs of its unit in the cycle it is costed: 41 trackers of
 83 bits (3,403 bits) in the small build, which sends a candidate at most every
@@ -746,6 +758,20 @@ In the large build the period is longer than refinement alone, because the
 source of CTU n+1 can only be fetched once refinement of CTU n-1 has released
 its source buffer, and the search of CTU n+1 follows that fetch.
 
+Tiles and picture positions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Refinement does not know the tile. Its windows reach across a tile edge like
+any other column, and tme_win fetches the strips they need. The CTU's column
+and row are picture positions of 7 bits each, up to 127 and 67. The
+reference column of a read can then pass 8191 (8128 + 56 + 127 - 4 = 8307 for
+the last CTU of an 8192-wide picture), which a 14-bit signed port cannot
+carry. The loader presents such a read at column 8191 instead. Every sample of
+a read at or right of 8191 lies past the last column of any picture, so tme_win
+returns the last column for all 16 samples either way. The loader works out
+the column when it describes the region and registers it, so the presented
+read carries no adder. The cycles per CTU do not change.
+
 Ports
 ~~~~~
 
@@ -768,7 +794,8 @@ Ports
    * - ref_rd_en_o[S], ref_rd_gnt_i, ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
      - out, in, out, out, in
      - 16 reference samples from picture position (x, y), a cycle after the
-       grant. Positions outside the picture read the nearest edge sample.
+       grant, with x at most 8191. Positions outside the picture read the
+       nearest edge sample.
        After a request of either kind that is not granted, the loader makes
        no request in the next cycle
    * - ref_next_en_o[S], ref_next_x_o, ref_next_y_o
@@ -792,8 +819,8 @@ Ports
      - Final-prediction stream to tme_bi
    * - ctu_y_o, src_buffer_o
      - out
-     - CTU row of the refined CTU and its source buffer, which alternates per
-       CTU from the job start
+     - CTU row of the refined CTU (0 to 67) and its source buffer, which
+       alternates per CTU from the job start
    * - out_valid_o, out_ready_i, out_tok_o, out_info_o
      - out, in, out, out
      - Refined CTU to tme_out
@@ -835,6 +862,8 @@ CTU waits while both are held. The done token is raised in the cycle after the
 CTU's last write, and tme_top joins it with the lanes' refined CTU in front of
 tme_out. A CTU takes 64 beats, far fewer cycles than its refinement, so the
 buffers stall the lanes only when the record sink is slow.
+
+tme_bi holds no CTU position and needs nothing for tiles.
 
 An abort clears the pipeline and the done tokens but keeps the buffers,
 because tme_out sends a record that it has begun to its end and reads its
