@@ -766,9 +766,9 @@ any other column, and tme_win fetches the strips they need. The CTU's column
 and row are picture positions of 7 bits each, up to 127 and 67. The
 reference column of a read can then pass 8191 (8128 + 56 + 127 - 4 = 8307 for
 the last CTU of an 8192-wide picture), which a 14-bit signed port cannot
-carry. The loader presents such a read at column 8191 instead. Every sample of
-a read at or right of 8191 lies past the last column of any picture, so tme_win
-returns the last column for all 16 samples either way. The loader works out
+carry. The loader presents such a read at column 8191 instead. No picture has
+a column past 8191, so tme_win returns the picture's last column for all 16
+samples of either read. The loader works out
 the column when it describes the region and registers it, so the presented
 read carries no adder. The cycles per CTU do not change.
 
