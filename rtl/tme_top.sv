@@ -213,6 +213,13 @@ module tme_top
       .idle_o      (rd_idle)
   );
 
+  // Refined CTU row at the width of the window's port, until refinement gives all 7 bits
+  logic [Lanes-1:0][CtuRowBits-1:0] win_ctu_y;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) win_ctu_y[lane] = CtuRowBits'(fme_ctu_y[lane]);
+  end
+
   // Window, source and fetch control
   tme_win #(
       .Cfg(Cfg)
