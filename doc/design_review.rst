@@ -448,6 +448,21 @@ has been written or run yet.
      - ``tile2_frames`` (consecutive frames with the same split) and
        ``tile2_move_split`` (the split moves after both engines report job
        done), against the model. Planned.
+   * - T5
+     - Found while the window unit was built, not by the review: the plan's
+       count for the tile build, 7 + 6 + 1 = 11 full-precision slots, adds to
+       14. It holds only for a tile with one edge on the picture's edge, where
+       the strips beyond that edge take no slot (either tile of a split in
+       two). A middle tile of a split in three needs 14 full-precision and 10
+       H slots at a tile-row change.
+     - low
+     - The tile build keeps 11 and 8 slots, which is enough for tme_tile2.
+       A tile with both edges inside the picture waits at its row changes in
+       every build, which costs time only. The specification says so under
+       Reads.
+     - ``winread_tile_*`` and ``winhv_tile_*`` (the window testbench expects
+       a wait exactly where its own slot count says the ring cannot hold both
+       rows), and ``top_tile_edges_large`` (a middle tile).
 
 The rest of the tile specification has its own tests, also planned:
 ``top_tile_predictors_large`` (predictors that would cross the tile edge),

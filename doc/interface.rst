@@ -53,9 +53,9 @@ produces: 64 x 128 bytes at 10 bits, and 64 x 64 bytes at 8 bits.
 
 A third configuration, the tile build (``TmeCfgTile``), is the large build with
 strip rings of 11 full-precision and 8 H strips per lane instead of 8 and 6, so
-that it changes tile rows without waiting (see Tiles). Everything this document
-gives for the large build holds for it, except that it never waits at a
-tile-row change. Its top wrapper is ``tme_top_tile``, and two of its engines
+that a tile with one edge on the picture's edge changes tile rows without
+waiting (see Reads). Everything this document gives for the large build holds
+for it, except for that wait. Its top wrapper is ``tme_top_tile``, and two of its engines
 form the block tme_tile2.
 
 Ports
@@ -652,7 +652,10 @@ picture edge the strips beyond the edge take no slot, so the rings of every
 build hold a row change. At a tile edge inside the picture they do take slots,
 and in the large and small builds the first fetch of a tile row then waits
 until the previous row's last CTU frees its slots. The tile build's rings take
-this change without waiting. The wait changes timing only, never a result.
+this change without waiting for a tile that has one edge on the picture's edge,
+such as either tile of a split in two. A tile with both edges inside the
+picture needs up to 14 full-precision and 10 H slots at the change, so it waits
+in every build. The wait changes timing only, never a result.
 
 Writes
 ~~~~~~
