@@ -59,6 +59,12 @@ module tme_out
 
   localparam int unsigned MarkDepth = 8;
 
+  // Samples in units of 8 right and below a CTU's corner, and blocks right and below it
+  typedef logic [WidthBits-4:0] room_x_t;
+  typedef logic [HeightBits-4:0] room_y_t;
+  typedef logic [BlockColCountBits-1:0] block_cols_t;
+  typedef logic [BlockRowCountBits-1:0] block_rows_t;
+
   typedef enum logic [2:0] {
     CtuIdle,
     CtuGather,
@@ -215,22 +221,22 @@ module tme_out
       entries_q <= '0;
       last_ctu_q <= 1'b0;
     end else if (tok_accept) begin
-      logic [9:0] room_x;
-      logic [9:0] room_y;
-      logic [8:0] cols_left;
-      logic [7:0] rows_left;
-      room_x = job_i.width[12:3] - {tok_i.ctu_x, 3'b000};
-      room_y = job_i.height[12:3] - {tok_i.ctu_y, 3'b000};
-      cols_left = 9'(job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00});
-      rows_left = 8'(job_i.block_rows - {tok_i.ctu_y, 2'b00});
+      room_x_t room_x;
+      room_y_t room_y;
+      block_cols_t cols_left;
+      block_rows_t rows_left;
+      room_x = job_i.width[WidthBits-1:3] - room_x_t'({tok_i.ctu_x, 3'b000});
+      room_y = job_i.height[HeightBits-1:3] - room_y_t'({tok_i.ctu_y, 3'b000});
+      cols_left = job_i.block_cols - {1'b0, tok_i.ctu_x, 2'b00};
+      rows_left = job_i.block_rows - block_rows_t'({tok_i.ctu_y, 2'b00});
       tok_q <= tok_i;
       info_q <= info_i;
-      room_x_q <= (room_x > 10'd8) ? 4'd8 : room_x[3:0];
-      room_y_q <= (room_y > 10'd8) ? 4'd8 : room_y[3:0];
+      room_x_q <= (room_x > room_x_t'(8)) ? 4'd8 : room_x[3:0];
+      room_y_q <= (room_y > room_y_t'(8)) ? 4'd8 : room_y[3:0];
       raster_q <= row_raster_q + 16'(tok_i.ctu_x);
       ctu_addr_q <= row_addr_q + AxiAddrBits'({tok_i.ctu_x, 6'b0});
-      entries_q <= (cols_left > 9'd4) ? 3'd4 : cols_left[2:0];
-      rows_q <= (rows_left > 8'd4) ? 3'd4 : rows_left[2:0];
+      entries_q <= (cols_left > block_cols_t'(4)) ? 3'd4 : cols_left[2:0];
+      rows_q <= (rows_left > block_rows_t'(4)) ? 3'd4 : rows_left[2:0];
       last_ctu_q <= tok_i.last_col && tok_i.last_row;
     end
   end
@@ -488,9 +494,46 @@ module tme_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_end_o |=> !job_end_o)
   else $error("tme_out: job end repeated");
 
+  a_token_in_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tok_accept |-> tok_i.ctu_x >= job_i.tile_first_col &&
+                       tok_i.ctu_x <= job_i.tile_last_col &&
+                       CtuRowCountBits'(tok_i.ctu_y) < job_i.ctu_rows)
+  else $error("tme_out: CTU outside the job's tile");
+
+  a_token_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tok_accept |-> tok_i.last_col == (tok_i.ctu_x == job_i.tile_last_col) &&
+                       tok_i.last_row == (CtuRowCountBits'(tok_i.ctu_y) + 1'b1 == job_i.ctu_rows))
+  else $error("tme_out: last-column or last-row flag does not match the tile");
+
   a_no_write_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    abort_seen_q && !aw_valid_o |=> !aw_valid_o)
   else $error("tme_out: burst started after abort");
+
+`ifndef SYNTHESIS
+  // Tile scan: row by row from the tile's first column
+  logic [CtuColBits-1:0] scan_x_q;
+  logic [CtuRowBits-1:0] scan_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_x_q <= '0;
+      scan_y_q <= '0;
+    end else if (job_start_i) begin
+      scan_x_q <= job_i.tile_first_col;
+      scan_y_q <= '0;
+    end else if (tok_accept) begin
+      scan_x_q <= tok_i.last_col ? job_i.tile_first_col : tok_i.ctu_x + 1'b1;
+      scan_y_q <= tok_i.last_col ? tok_i.ctu_y + 1'b1 : tok_i.ctu_y;
+    end
+  end
+
+  a_tile_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tok_accept |-> tok_i.ctu_x == scan_x_q && tok_i.ctu_y == scan_y_q)
+  else $error("tme_out: CTU out of tile-scan order");
+`endif
 
 endmodule
