@@ -118,9 +118,12 @@ module tme_fv_record
       if (abort_i) assume (in_job_q && !job_start_i);
       if (mark_valid_i) assume (mark_room);
       if (tok_valid_i) begin
-        assume (9'({tok_i.ctu_x, 2'b00}) < job.block_cols && 8'({tok_i.ctu_y, 2'b00}) < job.block_rows);
-        assume (job.block_cols - 9'({tok_i.ctu_x, 2'b00}) <= 9'(FieldBlocks) &&
-                job.block_rows - 8'({tok_i.ctu_y, 2'b00}) <= 8'(FieldBlocks));
+        assume (BlockColCountBits'({tok_i.ctu_x, 2'b00}) < job.block_cols &&
+                BlockRowCountBits'({tok_i.ctu_y, 2'b00}) < job.block_rows);
+        assume (job.block_cols - BlockColCountBits'({tok_i.ctu_x, 2'b00}) <=
+                BlockColCountBits'(FieldBlocks) &&
+                job.block_rows - BlockRowCountBits'({tok_i.ctu_y, 2'b00}) <=
+                BlockRowCountBits'(FieldBlocks));
       end
     end
   end

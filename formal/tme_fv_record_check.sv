@@ -42,8 +42,8 @@ module tme_fv_record_check
   logic offered_q;
   owed_t owed_q;
   logic tracked_q;
-  logic [5:0] tracked_x_q;
-  logic [5:0] tracked_y_q;
+  logic [CtuColBits-1:0] tracked_x_q;
+  logic [CtuRowBits-1:0] tracked_y_q;
   owed_t ahead_q;
 
 `ifndef FORMAL
