@@ -11,7 +11,7 @@ module tb_out #(
   localparam int RecordBeats = Large ? 762 : 172;
   localparam int BusBytes = Large ? 32 : 16;
   localparam int DataBits = 8 * BusBytes;
-  localparam int MaxCtus = 64;
+  localparam int MaxCtus = 136;
 
   typedef logic [127:0] beat_t;
 
@@ -129,6 +129,8 @@ module tb_out #(
   int ctu_rows;
   int block_cols;
   int block_rows;
+  int tile_first;
+  int tile_cols;
   int refs;
   bit amp_on;
   bit bi_on;
@@ -172,6 +174,15 @@ module tb_out #(
       errors++;
       $error("tb_out: %s", what);
     end
+  endfunction
+
+  // Picture position of the job's CTU n in tile scan
+  function automatic int ctu_col(int n);
+    return tile_first + n % tile_cols;
+  endfunction
+
+  function automatic int ctu_row(int n);
+    return n / tile_cols;
   endfunction
 
   // PU lists as the specification builds them
@@ -256,8 +267,8 @@ module tb_out #(
     int cy;
     bit marked;
     beat_t b;
-    cx = n % ctu_cols;
-    cy = n / ctu_cols;
+    cx = ctu_col(n);
+    cy = ctu_row(n);
     marked = ctu_mark[n].marked;
     b = '0;
     if (beat == 0) begin
@@ -265,8 +276,8 @@ module tb_out #(
       b[15:8] = 8'(cy);
       b[31:16] = job.tag;
       b[56] = marked;
-      b[57] = cx == ctu_cols - 1;
-      b[58] = cx == ctu_cols - 1 && cy == ctu_rows - 1;
+      b[57] = cx == tile_first + tile_cols - 1;
+      b[58] = cx == tile_first + tile_cols - 1 && cy == ctu_rows - 1;
       b[59] = ctu_mark[n].src_err;
       b[60] = ctu_mark[n].strip_err;
       b[61] = ctu_mark[n].field_err;
@@ -275,7 +286,7 @@ module tb_out #(
       b[67:66] = 2'(refs);
       b[68] = job.metric_sad;
       b[69] = job.bi;
-      b[127:112] = 16'(n);
+      b[127:112] = 16'(cy * ctu_cols + cx);
       if (!marked) begin
         b[37:32] = ctu_info[n][0].qp;
         b[55:40] = ctu_info[n][0].lambda;
@@ -489,10 +500,28 @@ module tb_out #(
     if (rst_n) check(wr_err == b_error_seen, "write error pulse");
   end
 
-  // Stimulus of one job
+  // Stimulus of one job, a whole picture
   task automatic make_job(input int tag);
     width = 8 * $urandom_range(1, Large ? 40 : 48);
     height = 8 * $urandom_range(1, 24);
+    tile_first = 0;
+    tile_cols = (width + 63) / 64;
+    fill_job(tag);
+  endtask
+
+  // A tile of count CTU columns from column first, where 0 runs to the last column
+  task automatic make_tile_job(input int tag, input int picture_width, input int picture_height,
+                               input int first, input int count);
+    width = picture_width;
+    height = picture_height;
+    tile_first = first;
+    tile_cols = (count == 0) ? (width + 63) / 64 - first : count;
+    fill_job(tag);
+    job.tile_col_count = 8'(count);
+  endtask
+
+  task automatic fill_job(input int tag);
+    int stride_blocks;
     ctu_cols = (width + 63) / 64;
     ctu_rows = (height + 63) / 64;
     block_cols = (width + 15) / 16;
@@ -500,11 +529,12 @@ module tb_out #(
     refs = $urandom_range(1, Lanes);
     amp_on = Large && $urandom_range(0, 1);
     bi_on = Large && refs == 2 && $urandom_range(0, 3) != 0;
-    ctus = ctu_cols * ctu_rows;
+    ctus = tile_cols * ctu_rows;
+    stride_blocks = (16 * block_cols + 63) / 64;
     job = '0;
     job.tag = 16'(tag);
-    job.width = 13'(width);
-    job.height = 13'(height);
+    job.width = WidthBits'(width);
+    job.height = HeightBits'(height);
     job.num_refs = 2'(refs);
     job.temporal = $urandom_range(0, 1);
     job.refine = $urandom_range(0, 1);
@@ -513,17 +543,23 @@ module tb_out #(
     job.metric_sad = $urandom_range(0, 1);
     job.satd_clip = 8'($urandom());
     job.fout_base = 64 * $urandom_range(0, 1000) + 32'h1000_0000;
-    job.fout_stride = 64 * $urandom_range((16 * block_cols + 63) / 64, 20);
-    job.ctu_cols = 7'(ctu_cols);
-    job.ctu_rows = 6'(ctu_rows);
-    job.block_cols = 9'(block_cols);
-    job.block_rows = 8'(block_rows);
+    job.fout_stride = 64 *
+        $urandom_range(stride_blocks, (stride_blocks > 20) ? stride_blocks + 4 : 20);
+    job.ctu_cols = CtuColCountBits'(ctu_cols);
+    job.ctu_rows = CtuRowCountBits'(ctu_rows);
+    job.block_cols = BlockColCountBits'(block_cols);
+    job.block_rows = BlockRowCountBits'(block_rows);
+    job.tile_first_col = CtuColBits'(tile_first);
+    job.tile_cols = CtuColCountBits'(tile_cols);
+    job.tile_last_col = CtuColBits'(tile_first + tile_cols - 1);
+    job.tile_ctus = CtuCountBits'(ctus);
+    check(ctus <= MaxCtus, "job larger than the bench holds");
     for (int n = 0; n < ctus; n++) begin
       logic [2:0] flags;
       flags = ($urandom_range(1, 100) <= 25) ? 3'($urandom_range(1, 7)) : 3'b0;
       ctu_mark[n] = '0;
-      ctu_mark[n].ctu_x = 6'(n % ctu_cols);
-      ctu_mark[n].ctu_y = 6'(n / ctu_cols);
+      ctu_mark[n].ctu_x = CtuColBits'(ctu_col(n));
+      ctu_mark[n].ctu_y = CtuRowBits'(ctu_row(n));
       ctu_mark[n].src_err = flags[0];
       ctu_mark[n].strip_err = flags[1];
       ctu_mark[n].field_err = flags[2];
@@ -583,10 +619,10 @@ module tb_out #(
       repeat ($urandom_range(0, 30)) @(negedge clk);
       if (stop_feed) break;
       tok = '0;
-      tok.ctu_x = 6'(n % ctu_cols);
-      tok.ctu_y = 6'(n / ctu_cols);
-      tok.last_col = (n % ctu_cols) == ctu_cols - 1;
-      tok.last_row = (n / ctu_cols) == ctu_rows - 1;
+      tok.ctu_x = CtuColBits'(ctu_col(n));
+      tok.ctu_y = CtuRowBits'(ctu_row(n));
+      tok.last_col = ctu_col(n) == tile_first + tile_cols - 1;
+      tok.last_row = ctu_row(n) == ctu_rows - 1;
       tok.src_err = $urandom_range(0, 1);
       for (int l = 0; l < Lanes; l++) info[l] = ctu_info[n][l];
       tokens_sent++;
@@ -613,8 +649,9 @@ module tb_out #(
     end
   endtask
 
-  task automatic start_job(input int tag);
-    make_job(tag);
+  // A prepared job was made by make_tile_job
+  task automatic start_job(input int tag, input bit prepared);
+    if (!prepared) make_job(tag);
     records.delete();
     record_first_offer.delete();
     record_last_beat.delete();
@@ -670,8 +707,8 @@ module tb_out #(
     for (int n = 0; n < count; n++) begin
       int cx;
       int cy;
-      cx = n % ctu_cols;
-      cy = n / ctu_cols;
+      cx = ctu_col(n);
+      cy = ctu_row(n);
       for (int by = 0; by < 4 && 4 * cy + by < block_rows; by++) begin
         for (int bx = 0; bx < 4 && 4 * cx + bx < block_cols; bx++) begin
           logic [127:0] want;
@@ -697,7 +734,7 @@ module tb_out #(
     k = 0;
     for (int n = 0; n < count; n++) begin
       int cx;
-      cx = n % ctu_cols;
+      cx = ctu_col(n);
       for (int bx = 0; bx < 4 && 4 * cx + bx < block_cols; bx++) begin
         if (k < lines.size()) begin
           line_update_t u;
@@ -724,8 +761,8 @@ module tb_out #(
     check(line_dones == count, $sformatf("%0d line-done pulses, expected %0d", line_dones, count));
   endtask
 
-  task automatic run_full_job(input int tag);
-    start_job(tag);
+  task automatic run_full_job(input int tag, input bit prepared = 1'b0);
+    start_job(tag, prepared);
     fork
       feed_tokens();
       feed_marks();
@@ -764,15 +801,15 @@ module tb_out #(
       end
     end
     $display(
-        "tb_out: job %0d, %0dx%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d",
-        tag, width, height, ctus, refs, marked_count, wr_err_count, cycle);
+        "tb_out: job %0d, %0dx%0d, tile %0d+%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d",
+        tag, width, height, tile_first, tile_cols, ctus, refs, marked_count, wr_err_count, cycle);
   endtask
 
   // Abort at a random point, at the first offer of a record, between the issue of a record's
   // first beat and its offer, or while the stage gathers results, then check what was sent
-  task automatic run_aborted_job(input int tag, input int mode);
+  task automatic run_aborted_job(input int tag, input int mode, input bit prepared = 1'b0);
     int delay;
-    start_job(tag);
+    start_job(tag, prepared);
     delay = $urandom_range(10, ctus * RecordBeats / 2 + 10);
     fork
       feed_tokens();
@@ -887,7 +924,7 @@ module tb_out #(
           aw_ready_pct = $urandom_range(30, 100);
           w_ready_pct = $urandom_range(30, 100);
           b_delay_max = $urandom_range(1, 100);
-          start_job(20 + 2 * n);
+          start_job(20 + 2 * n, 1'b0);
           delay = $urandom_range(5, ctus * RecordBeats);
           fork
             feed_tokens();
@@ -912,6 +949,66 @@ module tb_out #(
           $display("tb_out: job %0d reset at %0d after %0d records", 20 + 2 * n, cycle,
                    records.size());
           run_full_job(21 + 2 * n);
+        end
+      end
+      "tile": begin
+        b_delay_min = 1;
+
+        // Both tiles of a 7680-wide picture, a middle tile and a one-column tile
+        make_tile_job(40, 7680, 128, 0, 60);
+        run_full_job(40, 1'b1);
+        make_tile_job(41, 7680, 128, 60, 0);
+        run_full_job(41, 1'b1);
+        make_tile_job(42, 7680, 120, 30, 40);
+        run_full_job(42, 1'b1);
+        make_tile_job(43, 1000, 136, 7, 1);
+        run_full_job(43, 1'b1);
+
+        // Pictures of 8192 columns, and of 8168 with a right edge inside the last CTU
+        make_tile_job(44, 8192, 64, 0, 64);
+        run_full_job(44, 1'b1);
+        make_tile_job(45, 8192, 72, 64, 0);
+        run_full_job(45, 1'b1);
+        make_tile_job(46, 8168, 100, 100, 0);
+        run_full_job(46, 1'b1);
+
+        // 68 CTU rows, and 65 rows with a bottom edge inside the last CTU, in narrow tiles
+        make_tile_job(47, 200, 4352, 1, 1);
+        run_full_job(47, 1'b1);
+        make_tile_job(48, 8192, 4352, 0, 1);
+        run_full_job(48, 1'b1);
+        make_tile_job(49, 4200, 4136, 65, 0);
+        run_full_job(49, 1'b1);
+
+        // Random tiles under back-pressure and write errors, then aborts inside tiles
+        for (int n = 0; n < 6; n++) begin
+          int w;
+          int h;
+          int cols;
+          int first;
+          int count;
+          w = 8 * $urandom_range(1, 1024);
+          h = 8 * $urandom_range(1, 24);
+          cols = (w + 63) / 64;
+          first = $urandom_range(0, cols - 1);
+          count = $urandom_range(1, (cols - first > 45) ? 45 : cols - first);
+          if (count == cols - first && $urandom_range(0, 1)) count = 0;
+          ready_pct = $urandom_range(40, 100);
+          aw_ready_pct = $urandom_range(20, 100);
+          w_ready_pct = $urandom_range(20, 100);
+          b_delay_max = $urandom_range(1, 300);
+          err_pct = $urandom_range(0, 30);
+          make_tile_job(50 + n, w, h, first, count);
+          run_full_job(50 + n, 1'b1);
+        end
+        err_pct = 0;
+        for (int n = 0; n < 4; n++) begin
+          ready_pct   = $urandom_range(40, 100);
+          b_delay_max = $urandom_range(1, 200);
+          make_tile_job(60 + 2 * n, 7680, 128, 60 * (n % 2), 60 * (1 - n % 2));
+          run_aborted_job(60 + 2 * n, n, 1'b1);
+          make_tile_job(61 + 2 * n, 4160, 64, 1 + (40 * n) % 65, 0);
+          run_full_job(61 + 2 * n, 1'b1);
         end
       end
       default: $error("tb_out: unknown scenario %s", scenario);
