@@ -157,17 +157,29 @@ module tb_seq #(
   task automatic run_job(int index);
     int cols;
     int rows;
-    int abort_at;
     bit wide;
     wide = pick(0, 4) == 0;
     cols = pick(1, 6);
     rows = pick(1, 3);
+    run_tile(index, wide, cols, 0, cols, rows, 1'b0);
+  endtask
+
+  // Tokens of the tile of cols CTU columns from column first in tile scan, with picture
+  // positions. A short job keeps the budget below 1500 cycles.
+  task automatic run_tile(int index, bit wide, int picture_cols, int first, int cols, int rows,
+                          bit short_budget);
+    int abort_at;
     job = '0;
     job.tag = 16'(index);
     job.range_x = 8'(pick(0, 3) == 0 ? Cfg.RangeX : pick(1, Cfg.RangeX));
     job.range_y = 8'(pick(0, 3) == 0 ? Cfg.RangeY : pick(1, Cfg.RangeY));
-    job.ctu_cols = 7'(cols);
-    job.ctu_rows = 6'(rows);
+    job.ctu_cols = CtuColCountBits'(picture_cols);
+    job.ctu_rows = CtuRowCountBits'(rows);
+    job.tile_first_col = CtuColBits'(first);
+    job.tile_col_count = (first + cols == picture_cols) ? 8'd0 : 8'(cols);
+    job.tile_cols = CtuColCountBits'(cols);
+    job.tile_last_col = CtuColBits'(first + cols - 1);
+    job.tile_ctus = CtuCountBits'(cols * rows);
     case (pick(
         0, 4
     ))
@@ -176,13 +188,15 @@ module tb_seq #(
       2: job.budget = wide ? 20'(pick(100, 6000)) : 20'(pick(1500, 20000));
       default: job.budget = wide ? 20'(pick(100, 6000)) : 20'hFFFFF;
     endcase
+    if (short_budget && job.budget > 20'd1500) job.budget = 20'(pick(60, 1500));
     microcode = random_program(wide);
     salt = int'($urandom);
     ready_percent = pick(0, 2) == 0 ? 100 : pick(30, 95);
     hv_timing = pick(0, 1) == 1;
     abort_at = (index % 3 == 2) ? pick(0, cols * rows - 1) : -1;
-    $display("tb_seq: job %0d, %0dx%0d CTUs, range %0dx%0d, budget %0d, abort at %0d", index, cols,
-             rows, job.range_x, job.range_y, job.budget, abort_at);
+    $display(
+        "tb_seq: job %0d, %0dx%0d CTUs from column %0d of %0d, range %0dx%0d, budget %0d, abort at %0d",
+        index, cols, rows, first, picture_cols, job.range_x, job.range_y, job.budget, abort_at);
     @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);
@@ -190,8 +204,8 @@ module tb_seq #(
     for (int cy = 0; cy < rows; cy++) begin
       for (int cx = 0; cx < cols; cx++) begin
         fetch = '0;
-        fetch.token.ctu_x = 6'(cx);
-        fetch.token.ctu_y = 6'(cy);
+        fetch.token.ctu_x = CtuColBits'(first + cx);
+        fetch.token.ctu_y = CtuRowBits'(cy);
         fetch.token.last_col = cx == cols - 1;
         fetch.token.last_row = cy == rows - 1;
         fetch_valid = 1'b1;
@@ -458,6 +472,7 @@ module tb_seq #(
 
   // Test sequence
   initial begin
+    string scenario;
     #1 rst_n = 1'b0;
     job = '0;
     job_start = 1'b0;
@@ -486,7 +501,30 @@ module tb_seq #(
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    for (int j = 0; j < NumJobs; j++) run_job(j);
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    case (scenario)
+      "random": for (int j = 0; j < NumJobs; j++) run_job(j);
+      // Tiles at the left, middle and right of a 120-column picture, a one-column tile, the
+      // last columns of a 128-column picture, 68 CTU rows, then random tiles
+      "tile": begin
+        run_tile(0, 1'b0, 120, 0, 3, 2, 1'b1);
+        run_tile(1, 1'b0, 120, 117, 3, 2, 1'b1);
+        run_tile(2, 1'b0, 120, 58, 4, 2, 1'b1);
+        run_tile(3, 1'b1, 16, 5, 1, 3, 1'b1);
+        run_tile(4, 1'b0, 128, 124, 4, 2, 1'b1);
+        run_tile(5, 1'b0, 128, 127, 1, 68, 1'b1);
+        run_tile(6, 1'b0, 128, 0, 1, 68, 1'b1);
+        for (int j = 7; j < 13; j++) begin
+          int picture_cols;
+          int first;
+          picture_cols = pick(1, 128);
+          first = pick(0, picture_cols - 1);
+          run_tile(j, pick(0, 4) == 0, picture_cols, first, pick(
+                   1, picture_cols - first > 6 ? 6 : picture_cols - first), pick(1, 3), 1'b1);
+        end
+      end
+      default:  fail({"unknown scenario ", scenario});
+    endcase
     repeat (10) @(posedge clk);
     if (ctus_checked == 0 || visits_checked == 0) fail("nothing was checked");
     $display("tb_seq: %0d CTUs, %0d candidates, %0d budget stops, %0d drain candidates",
