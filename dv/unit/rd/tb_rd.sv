@@ -319,7 +319,7 @@ module tb_rd #(
       fail($sformatf("AR at %h on ID %0d that no request expects", ar.addr, id));
       return;
     end
-    want = exp_ars[id].pop_front();
+    want  = exp_ars[id].pop_front();
     ar_qp = want.qp;
     if (ar.addr != want.addr || int'(ar.len) != want.len) begin
       fail($sformatf(
@@ -549,6 +549,15 @@ module tb_rd #(
     todo[stream].push_back(request);
   endfunction
 
+  function automatic void add_tagged(int stream, logic [31:0] addr, int beats, bit qp);
+    rd_req_t request;
+    tag_count[stream]++;
+    request.addr  = addr;
+    request.beats = 5'(beats);
+    request.tag   = {qp, 1'b0, 14'(tag_count[stream])};
+    todo[stream].push_back(request);
+  endfunction
+
   // Random request, a quarter of them placed to cross a page
   function automatic void add_random(int stream);
     int beats;
@@ -772,6 +781,103 @@ module tb_rd #(
     wait_drained(100_000);
   endtask
 
+  // The reads of a tile job as the interface specification lists them per CTU, for the tile of
+  // CTU columns first to last of a picture of width x height samples, CTU rows top to bottom
+  // only. Rows and strips of the picture's right half lie above 8 KB in their row.
+  task automatic add_tile_reads(int width, int height, int first, int last, int top, int bottom);
+    int bps;
+    int range_cols;
+    int range_y;
+    int lanes;
+    int row_bytes;
+    int block_cols;
+    int block_rows;
+    int ctu_cols;
+    logic [31:0] src_base;
+    logic [31:0] ref_base;
+    logic [31:0] qp_base;
+    logic [31:0] field_base;
+    int stride;
+    int qp_stride;
+    int field_stride;
+    bps = Large ? 2 : 1;
+    range_cols = Cfg.RangeX / 64;
+    range_y = Cfg.RangeY;
+    lanes = Cfg.Lanes;
+    ctu_cols = (width + 63) / 64;
+    block_cols = (width + 15) / 16;
+    block_rows = (height + 15) / 16;
+    stride = 64 * ((width * bps + 63) / 64);
+    qp_stride = 128;
+    field_stride = 64 * ((16 * block_cols + 63) / 64);
+    src_base = 32'h8000_0040;
+    ref_base = 32'h9000_0040;
+    qp_base = 32'hA000_0000;
+    field_base = 32'hB000_0000;
+    for (int cy = top; cy <= bottom; cy++) begin
+      for (int cx = first; cx <= last; cx++) begin
+        int strip_low;
+        int strip_high;
+        int cols;
+
+        // Source rows and the QP beat
+        cols = (64 * cx + 63 < width) ? 64 : width - 64 * cx;
+        row_bytes = BusBytes * ((cols * bps + BusBytes - 1) / BusBytes);
+        for (int y = 64 * cy; y < 64 * cy + 64 && y < height; y++) begin
+          add_tagged(IdSource, src_base + 32'(y * stride + 64 * cx * bps), row_bytes / BusBytes,
+                     1'b0);
+        end
+        add_tagged(IdSource, (qp_base + 32'(cy * qp_stride + cx)) & ~32'(BusBytes - 1), 1, 1'b1);
+
+        // Field-in entries of the CTU's blocks
+        cols = (4 * cx + 3 < block_cols) ? 4 : block_cols - 4 * cx;
+        for (int by = 4 * cy + 1; by <= 4 * cy + 3 && by < block_rows; by++) begin
+          add_tagged(IdField, field_base + 32'(by * field_stride + 64 * cx),
+                     (16 * cols + BusBytes - 1) / BusBytes, 1'b0);
+        end
+
+        // Strips, with the extra strips of the tile row's first and last CTU
+        strip_low  = (cx == first) ? cx - range_cols - 1 : cx + range_cols;
+        strip_high = (cx == last) ? cx + range_cols + 1 : cx + range_cols;
+        for (int strip = strip_low; strip <= strip_high; strip++) begin
+          if (strip < 0 || strip >= ctu_cols) continue;
+          cols = (64 * strip + 63 < width) ? 64 : width - 64 * strip;
+          row_bytes = BusBytes * ((cols * bps + BusBytes - 1) / BusBytes);
+          for (int lane = 0; lane < lanes; lane++) begin
+            for (int y = 64 * cy - range_y - 3; y <= 64 * cy + 63 + range_y + 4; y++) begin
+              if (y < 0 || y >= height) continue;
+              add_tagged(lane == 0 ? IdStripL0 : IdStripL1,
+                         ref_base + 32'(lane << 24) + 32'(y * stride + 64 * strip * bps),
+                         row_bytes / BusBytes, 1'b0);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic run_tile();
+    errors_on = 1'b0;
+
+    // Left, middle and right tiles of a 7680-wide picture and the last columns of 8192
+    set_knobs(80, 90, 50, 10, 1, 40);
+    add_tile_reads(7680, 256, 0, 1, 0, 1);
+    wait_drained(200_000);
+    add_tile_reads(7680, 256, 58, 61, 1, 1);
+    wait_drained(200_000);
+    add_tile_reads(8192, 136, 125, 127, 1, 2);
+    wait_drained(200_000);
+
+    // A one-column tile of a picture of 68 CTU rows, and the right edge of 8168 at full speed
+    set_knobs(100, 100, 50, 0, 0, 4);
+    add_tile_reads(4200, 4352, 65, 65, 66, 67);
+    wait_drained(200_000);
+    add_tile_reads(8168, 200, 126, 127, 0, 0);
+    wait_drained(200_000);
+    // Only the 128-byte rows of 10-bit samples can cross a page
+    if (Large && splits == 0) fail("no request of the tiles crossed a page");
+  endtask
+
   task automatic run_reset();
     errors_on = 1'b1;
     set_knobs(70, 80, 50, 20, 1, 60);
@@ -824,6 +930,7 @@ module tb_rd #(
       "limit":  run_limit();
       "drop":   run_drop();
       "reset":  run_reset();
+      "tile":   run_tile();
       default:  fail({"unknown scenario ", scenario});
     endcase
 
@@ -845,8 +952,8 @@ module tb_rd #(
              peak_in_flight);
     $display("tb_rd %s %s: %0d beats checked (%0d with errors), %0d dropped, %0d cycles",
              Large ? "large" : "small", scenario, beats_checked, error_beats, beats_flushed, cycle);
-    $display("tb_rd %s %s: %0d error reports checked, %0d of the QP map", Large ? "large" : "small",
-             scenario, reports_checked, qp_reports);
+    $display("tb_rd %s %s: %0d error reports checked, %0d of the QP map",
+             Large ? "large" : "small", scenario, reports_checked, qp_reports);
     if (errors != 0) $fatal(1, "tb_rd: FAIL with %0d errors", errors);
     $display("tb_rd: PASS");
     $finish;
