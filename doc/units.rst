@@ -119,6 +119,12 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
      - out
      - No burst outstanding and nothing waiting
 
+tme_rd knows nothing of CTUs or tiles. Every request arrives as a 32-bit byte
+address from tme_win, which decides which source rows, QP bytes, field-in
+entries and strips a tile job reads. A row of a picture 8192 samples wide at
+10 bits spans 16 KB, so its requests differ from those of a narrower picture
+only in their addresses, and the 4 KB split treats them alike.
+
 tme_win
 -------
 
@@ -339,6 +345,14 @@ cycles against the budget, and drains.
        tme_mvp fills QP, lambda and MVPs), after the last candidate has left
        the SAD pipeline and been tracked
 
+The sequencer takes the token's picture position as it comes and copies it
+into every array command, so a tile job reaches tme_hv with columns up to 127
+and rows up to 67. Nothing else in it depends on the tile. Start points are
+built from the predictors that tme_mvp hands over, and tme_mvp is where a left
+CTU or line-buffer entry outside the tile is made unavailable. The clamp of a
+start point is to the job's search range, which does not change at a tile
+edge.
+
 tme_mvp
 -------
 
@@ -440,6 +454,19 @@ record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
 one cycle after the last beat of a record or the last write response. Their
 sources include TREADY and the input valids, which would otherwise pass from
 an input port to an output port of the unit.
+
+The stage takes CTUs in the order tme_win issues them, which is the tile scan,
+and every position it handles is a picture position: the record's column, row
+and raster index, the field-out address and ``line_o.block_col`` (block column
+4cx + i of the picture). The token's ``last_col`` marks the tile's last column
+L and ``last_row`` the picture's last CTU row, so the record flags and the job
+end follow the tile's last CTU. The row address of the field and the raster
+base of a row step on at each ``last_col``. The CTU's room to the right and
+below and its number of field entries and block rows are worked out at full
+picture width, so the blocks at the right and bottom picture edges are
+written exactly as in a whole-picture job, and a tile writes only its own
+blocks. Assertions check that each token lies in the tile, follows the tile
+scan and carries the flags that match it.
 
 tme_fme
 -------
