@@ -1,0 +1,3 @@
+// Tile build sources, paths from the repository root
+-f rtl/tme_common.f
+rtl/tme_top_tile.sv

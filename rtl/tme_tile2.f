@@ -1,0 +1,5 @@
+// Two-engine tile block sources, paths from the repository root (one level of lists deep)
+-f rtl/tme_common.f
+rtl/tme_top_tile.sv
+rtl/tme_tile2_pkg.sv
+rtl/tme_tile2.sv

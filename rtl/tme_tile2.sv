@@ -1,0 +1,154 @@
+// Two tile-build engines behind one APB slave
+//
+// Each engine searches one tile of a picture on its own AXI master and record stream. The APB
+// address bit above the engine's map picks the engine, and only that engine sees PSEL and PENABLE.
+// The response comes from the engine picked in the setup phase, which we keep in a flop so that no
+// APB output depends on an APB input in the same cycle. The engines share nothing else but the
+// clock, the reset and the interrupt line.
+module tme_tile2
+  import tme_pkg::*;
+#(
+    parameter type apb_req_t = tme_tile2_pkg::apb_req_t,
+    parameter type apb_rsp_t = tme_pkg::apb_rsp_t
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  apb_req_t                                          apb_req_i,
+    output apb_rsp_t                                          apb_rsp_o,
+    output tme_pkg::axi256_req_t [tme_tile2_pkg::Engines-1:0] axi_req_o,
+    input  tme_pkg::axi256_rsp_t [tme_tile2_pkg::Engines-1:0] axi_rsp_i,
+    output tme_pkg::rec_req_t    [tme_tile2_pkg::Engines-1:0] rec_req_o,
+    input  tme_pkg::rec_rsp_t    [tme_tile2_pkg::Engines-1:0] rec_rsp_i,
+    output logic                                              irq_o
+);
+
+  localparam int unsigned Engines = tme_tile2_pkg::Engines;
+  localparam int unsigned EngineBits = tme_tile2_pkg::EngineBits;
+  localparam int unsigned EngineAddrBits = ApbAddrBits;
+
+  logic              [EngineBits-1:0] engine_sel;
+  logic              [EngineBits-1:0] engine_sel_q;
+  logic              [   Engines-1:0] engine_psel;
+  tme_pkg::apb_req_t [   Engines-1:0] engine_apb_req;
+  tme_pkg::apb_rsp_t [   Engines-1:0] engine_apb_rsp;
+  logic              [   Engines-1:0] engine_irq;
+
+  // Address decode
+  assign engine_sel = apb_req_i.paddr[EngineAddrBits+:EngineBits];
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      engine_psel[engine] = apb_req_i.psel && (engine_sel == EngineBits'(engine));
+      engine_apb_req[engine].paddr = apb_req_i.paddr[EngineAddrBits-1:0];
+      engine_apb_req[engine].pprot = apb_req_i.pprot;
+      engine_apb_req[engine].psel = engine_psel[engine];
+      engine_apb_req[engine].penable = apb_req_i.penable && engine_psel[engine];
+      engine_apb_req[engine].pwrite = apb_req_i.pwrite;
+      engine_apb_req[engine].pwdata = apb_req_i.pwdata;
+      engine_apb_req[engine].pstrb = apb_req_i.pstrb;
+    end
+  end
+
+  // Response select, taken whenever PSEL is high. PADDR holds from the setup phase to the end of
+  // the access, so the flop names the accessed engine in every access phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_sel_q <= '0;
+    end else if (apb_req_i.psel) begin
+      engine_sel_q <= engine_sel;
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = engine_apb_rsp[engine_sel_q].pready;
+    apb_rsp_o.prdata = engine_apb_rsp[engine_sel_q].prdata;
+    apb_rsp_o.pslverr = engine_apb_rsp[engine_sel_q].pslverr;
+  end
+
+  // Engines
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+    tme_top_tile u_engine (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .apb_req_i(engine_apb_req[engine]),
+        .apb_rsp_o(engine_apb_rsp[engine]),
+        .axi_req_o(axi_req_o[engine]),
+        .axi_rsp_i(axi_rsp_i[engine]),
+        .rec_req_o(rec_req_o[engine]),
+        .rec_rsp_i(rec_rsp_i[engine]),
+        .irq_o    (engine_irq[engine])
+    );
+  end
+
+  assign irq_o = |engine_irq;
+
+  // Assertions
+  logic apb_setup;
+  logic apb_access;
+  logic apb_wait;
+
+  assign apb_setup  = apb_req_i.psel && !apb_req_i.penable;
+  assign apb_access = apb_req_i.psel && apb_req_i.penable;
+  assign apb_wait   = apb_access && !apb_rsp_o.pready;
+
+  // Decode
+  a_psel_one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(engine_psel))
+  else $error("tme_tile2: PSEL reaches more than one engine");
+
+  a_psel_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel == engine_psel[engine_sel])
+  else $error("tme_tile2: PSEL does not reach the addressed engine");
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine_apb
+    a_penable_with_psel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     engine_apb_req[engine].penable |-> engine_apb_req[engine].psel)
+    else $error("tme_tile2: engine %0d sees PENABLE without PSEL", engine);
+  end
+
+  a_response_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   apb_access |-> apb_rsp_o.pready == engine_apb_rsp[engine_sel].pready &&
+                   apb_rsp_o.prdata == engine_apb_rsp[engine_sel].prdata &&
+                   apb_rsp_o.pslverr == engine_apb_rsp[engine_sel].pslverr)
+  else $error("tme_tile2: the response does not come from the addressed engine");
+
+  // Outer port protocol
+  a_penable_needs_psel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
+  else $error("tme_tile2: PENABLE without PSEL");
+
+  a_setup_to_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_setup |=> apb_access)
+  else $error("tme_tile2: a setup phase is not followed by its access phase");
+
+  a_wait_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> apb_access)
+  else $error("tme_tile2: an access phase ends before PREADY");
+
+  a_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_setup || apb_wait |=> $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pprot
+  ) && $stable(
+      apb_req_i.pwrite
+  ) && $stable(
+      apb_req_i.pwdata
+  ) && $stable(
+      apb_req_i.pstrb
+  ))
+  else $error("tme_tile2: the request changes during its access");
+
+  // Reset
+  a_pready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !apb_rsp_o.pready)
+  else $error("tme_tile2: PREADY high in reset");
+
+  a_irq_in_reset :
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !irq_o)
+  else $error("tme_tile2: interrupt high in reset");
+
+endmodule
