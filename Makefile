@@ -1,18 +1,21 @@
-# Lint, elaboration, tests, coverage and synthesis of the small and large builds
+# Lint, elaboration, tests, coverage and synthesis of the shipped builds
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
-BUILDS := small large
+# The tile build is the engine of tile2, the block of two engines
+BUILDS := small large tile tile2
 OUT := build
 export JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
 # A build list holds its own lines and those of the lists it names with -f. A build is checked
-# through its top wrapper once its list holds the top level, and module by module before that.
+# through its top once its list holds the engine's top level, and module by module before that.
+# An engine build's top is its wrapper tme_top_NAME, and a block's top is tme_NAME itself.
 # The RAM wrappers are also checked at sizes that tile macros.
 sources = $(shell grep -v -e '^//' -e '^-f ' rtl/tme_$(1).f; sed -n 's|^-f ||p' rtl/tme_$(1).f | xargs -r grep -hv '^//')
 modules = $(filter-out tme_pkg tme_top_%,$(basename $(notdir $(filter %.sv,$(call sources,$(1))))))
-tops = $(if $(filter rtl/tme_top.sv,$(call sources,$(1))),tme_top_$(1),$(call modules,$(1)))
+top_of = $(if $(wildcard rtl/tme_top_$(1).sv),tme_top_$(1),tme_$(1))
+tops = $(if $(filter rtl/tme_top.sv,$(call sources,$(1))),$(call top_of,$(1)),$(call modules,$(1)))
 RAM_CHECKS := tme_ram_sp:Depth=2048:Width=100 tme_ram_sp:Depth=300:Width=40 \
   tme_ram_1r1w:Depth=100:Width=300 tme_ram_1r1w:Depth=512:Width=64
 
@@ -82,17 +85,17 @@ mutants:
 # Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top
 synth-%:
 	rm -rf $(OUT)/synth/$* && mkdir -p $(OUT)/synth/$*
-	$(SYNTH) $(or $(SYNTH_TOP),tme_top_$*) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
+	$(SYNTH) $(or $(SYNTH_TOP),$(call top_of,$*)) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
 	  2>&1 | tee $(OUT)/synth/$*/synth.log
 
 # Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
 # first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. The large
-# build's units are synthesized one at a time (SYNTH_TOP) and take the large configuration.
+# and tile builds' units are synthesized one at a time (SYNTH_TOP) and take their configuration.
 UNIT ?= tme_regs
 BUILD ?= small
 PNR_JOBS ?= 4
 unit_dir = $(abspath $(OUT)/pnr/$(BUILD)/$(UNIT))
-UNIT_PARAMS ?= $(if $(filter large,$(BUILD)),Cfg=tme_pkg::TmeCfgLarge)
+UNIT_PARAMS ?= $(if $(filter large,$(BUILD)),Cfg=tme_pkg::TmeCfgLarge,$(if $(filter tile,$(BUILD)),Cfg=tme_pkg::TmeCfgTile))
 
 .PHONY: pnr equiv
 pnr:
