@@ -1,5 +1,4 @@
-// Two-engine tile block sources, paths from the repository root (one level of lists deep)
+// Two-engine tile block sources, paths from the repository root
 -f rtl/tme_common.f
 rtl/tme_top_tile.sv
-rtl/tme_tile2_pkg.sv
 rtl/tme_tile2.sv

@@ -1,29 +1,29 @@
 // Two tile-build engines behind one APB slave
 //
 // Each engine searches one tile of a picture on its own AXI master and record stream. The APB
-// address bit above the engine's map picks the engine, and only that engine sees PSEL and PENABLE.
-// The response comes from the engine picked in the setup phase, which we keep in a flop so that no
-// APB output depends on an APB input in the same cycle. The engines share nothing else but the
-// clock, the reset and the interrupt line.
+// address bit above the engine's map picks the engine, and only that engine sees PSEL. The
+// response comes from the engine picked in the setup phase, which we keep in a flop so that no APB
+// output depends on an APB input in the same cycle. The engines share nothing else but the clock,
+// the reset and the interrupt line.
 module tme_tile2
   import tme_pkg::*;
 #(
-    parameter type apb_req_t = tme_tile2_pkg::apb_req_t,
-    parameter type apb_rsp_t = tme_pkg::apb_rsp_t
+    parameter type apb_req_t = tme_pkg::apb_tile2_req_t,
+    parameter type apb_rsp_t = tme_pkg::apb_rsp_t,
+    localparam int unsigned Engines = 2
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  apb_req_t                                          apb_req_i,
-    output apb_rsp_t                                          apb_rsp_o,
-    output tme_pkg::axi256_req_t [tme_tile2_pkg::Engines-1:0] axi_req_o,
-    input  tme_pkg::axi256_rsp_t [tme_tile2_pkg::Engines-1:0] axi_rsp_i,
-    output tme_pkg::rec_req_t    [tme_tile2_pkg::Engines-1:0] rec_req_o,
-    input  tme_pkg::rec_rsp_t    [tme_tile2_pkg::Engines-1:0] rec_rsp_i,
-    output logic                                              irq_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  apb_req_t                           apb_req_i,
+    output apb_rsp_t                           apb_rsp_o,
+    output tme_pkg::axi256_req_t [Engines-1:0] axi_req_o,
+    input  tme_pkg::axi256_rsp_t [Engines-1:0] axi_rsp_i,
+    output tme_pkg::rec_req_t    [Engines-1:0] rec_req_o,
+    input  tme_pkg::rec_rsp_t    [Engines-1:0] rec_rsp_i,
+    output logic                               irq_o
 );
 
-  localparam int unsigned Engines = tme_tile2_pkg::Engines;
-  localparam int unsigned EngineBits = tme_tile2_pkg::EngineBits;
+  localparam int unsigned EngineBits = $clog2(Engines);
   localparam int unsigned EngineAddrBits = ApbAddrBits;
 
   logic              [EngineBits-1:0] engine_sel;
@@ -42,7 +42,7 @@ module tme_tile2
       engine_apb_req[engine].paddr = apb_req_i.paddr[EngineAddrBits-1:0];
       engine_apb_req[engine].pprot = apb_req_i.pprot;
       engine_apb_req[engine].psel = engine_psel[engine];
-      engine_apb_req[engine].penable = apb_req_i.penable && engine_psel[engine];
+      engine_apb_req[engine].penable = apb_req_i.penable;
       engine_apb_req[engine].pwrite = apb_req_i.pwrite;
       engine_apb_req[engine].pwdata = apb_req_i.pwdata;
       engine_apb_req[engine].pstrb = apb_req_i.pstrb;
@@ -59,12 +59,7 @@ module tme_tile2
     end
   end
 
-  always_comb begin
-    apb_rsp_o = '0;
-    apb_rsp_o.pready = engine_apb_rsp[engine_sel_q].pready;
-    apb_rsp_o.prdata = engine_apb_rsp[engine_sel_q].prdata;
-    apb_rsp_o.pslverr = engine_apb_rsp[engine_sel_q].pslverr;
-  end
+  assign apb_rsp_o = engine_apb_rsp[engine_sel_q];
 
   // Engines
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
@@ -87,10 +82,20 @@ module tme_tile2
   logic apb_setup;
   logic apb_access;
   logic apb_wait;
+  logic apb_continues;
+  apb_req_t apb_request;
 
-  assign apb_setup  = apb_req_i.psel && !apb_req_i.penable;
+  assign apb_setup = apb_req_i.psel && !apb_req_i.penable;
   assign apb_access = apb_req_i.psel && apb_req_i.penable;
-  assign apb_wait   = apb_access && !apb_rsp_o.pready;
+  assign apb_wait = apb_access && !apb_rsp_o.pready;
+  assign apb_continues = apb_setup || apb_wait;
+
+  // The request without its phase, which must hold from the setup phase to the end of the access
+  always_comb begin
+    apb_request = apb_req_i;
+    apb_request.psel = 1'b0;
+    apb_request.penable = 1'b0;
+  end
 
   // Decode
   a_psel_one_engine :
@@ -101,18 +106,9 @@ module tme_tile2
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel == engine_psel[engine_sel])
   else $error("tme_tile2: PSEL does not reach the addressed engine");
 
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine_apb
-    a_penable_with_psel :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     engine_apb_req[engine].penable |-> engine_apb_req[engine].psel)
-    else $error("tme_tile2: engine %0d sees PENABLE without PSEL", engine);
-  end
-
   a_response_selected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   apb_access |-> apb_rsp_o.pready == engine_apb_rsp[engine_sel].pready &&
-                   apb_rsp_o.prdata == engine_apb_rsp[engine_sel].prdata &&
-                   apb_rsp_o.pslverr == engine_apb_rsp[engine_sel].pslverr)
+                   apb_access |-> apb_rsp_o == engine_apb_rsp[engine_sel])
   else $error("tme_tile2: the response does not come from the addressed engine");
 
   // Outer port protocol
@@ -120,27 +116,13 @@ module tme_tile2
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel)
   else $error("tme_tile2: PENABLE without PSEL");
 
-  a_setup_to_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_setup |=> apb_access)
-  else $error("tme_tile2: a setup phase is not followed by its access phase");
-
-  a_wait_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> apb_access)
-  else $error("tme_tile2: an access phase ends before PREADY");
+  a_access_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_continues |=> apb_access)
+  else $error("tme_tile2: a transfer ends before PREADY");
 
   a_request_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_setup || apb_wait |=> $stable(
-      apb_req_i.paddr
-  ) && $stable(
-      apb_req_i.pprot
-  ) && $stable(
-      apb_req_i.pwrite
-  ) && $stable(
-      apb_req_i.pwdata
-  ) && $stable(
-      apb_req_i.pstrb
-  ))
-  else $error("tme_tile2: the request changes during its access");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_continues |=> $stable(apb_request))
+  else $error("tme_tile2: the request changes during its transfer");
 
   // Reset
   a_pready_in_reset :
