@@ -861,3 +861,53 @@ bi-prediction flag takes no beat.
    * - idle_o
      - out
      - Nothing in the pipeline, for the abort drain
+
+Tile build and tme_tile2
+------------------------
+
+The tile build (``TmeCfgTile``) is the large build with strip rings of 11
+full-precision and 8 H strips per lane, so that a tile row changes without a
+wait. Its wrapper ``tme_top_tile`` binds the configuration and the large
+build's bus types to tme_top exactly as ``tme_top_large`` does, and its file
+list ``rtl/tme_tile.f`` adds only the wrapper to the common list.
+
+tme_tile2 holds two tile-build engines (``g_engine[0].u_engine`` and
+``g_engine[1].u_engine``, each a ``tme_top_tile``) and the APB decode in front
+of them. Address bit 12 picks the engine, and PSEL is ANDed with it for each
+engine. The rest of the request, paddr[11:0] included, goes to both engines,
+so the engine that is not addressed sees PENABLE and the data but never PSEL.
+A flop takes bit 12 in every cycle in which PSEL is high, and the response
+multiplexer is steered by that flop rather than by PADDR. Because PADDR holds
+from the setup phase to the end of the access, the flop names the addressed
+engine in every access phase, and the block's APB outputs come from the
+engines' flops through one 2:1 multiplexer with no path from an APB input.
+The AXI masters and the record streams are the engines' own ports, and
+``irq_o`` is the OR of the two interrupt outputs. The engines share the clock
+and the reset and nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - apb_req_i, apb_rsp_o
+     - in, out
+     - APB4 slave, type parameters apb_req_t (``apb_tile2_req_t``, 13
+       address bits) and apb_rsp_t
+   * - axi_req_o[e], axi_rsp_i[e]
+     - out, in
+     - AXI4 master of engine e (``axi256_req_t``, ``axi256_rsp_t``)
+   * - rec_req_o[e], rec_rsp_i[e]
+     - out, in
+     - Record stream of engine e (``rec_req_t``, ``rec_rsp_t``)
+   * - irq_o
+     - out
+     - OR of both engines' interrupts
+
+The assertions at the end of tme_tile2 check that PSEL reaches at most one
+engine and always the addressed one, that the response of every access phase
+is the addressed engine's, the outer APB rules (PENABLE only with PSEL, a
+setup phase followed by its access, an access held until PREADY, the request
+stable from the setup phase to the end of the access), and that PREADY and
+``irq_o`` stay low in reset.

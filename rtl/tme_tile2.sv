@@ -61,7 +61,8 @@ module tme_tile2
 
   assign apb_rsp_o = engine_apb_rsp[engine_sel_q];
 
-  // Engines
+  // Engines. We take them through the tile build's wrapper, since the linter reports the units'
+  // function arguments as hiding signals of tme_top when tme_top is placed here directly.
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     tme_top_tile u_engine (
         .clk_i    (clk_i),
