@@ -103,7 +103,8 @@ module tme_top
   ctu_token_t   [               Lanes-1:0]                                  fme_out_tok;
   search_info_t [               Lanes-1:0]                                  fme_out_info;
   logic         [               Lanes-1:0]                                  fme_idle;
-  logic         [               Lanes-1:0][            5:0]                 fme_ctu_y;
+  logic         [               Lanes-1:0][ CtuRowBits-1:0]                 fme_ctu_y;
+  logic         [               Lanes-1:0][            5:0]                 win_ctu_y;
   logic         [               Lanes-1:0]                                  fme_src_buffer;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_next_en;
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_next_x;
@@ -469,6 +470,11 @@ module tme_top
         .src_buffer_o (fme_src_buffer[lane]),
         .idle_o       (fme_idle[lane])
     );
+  end
+
+  // The window takes six bits of the refined CTU's row until it walks 68 rows
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_win_row
+    assign win_ctu_y[lane] = 6'(fme_ctu_y[lane]);
   end
 
   // Join of the lanes
