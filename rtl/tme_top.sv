@@ -104,7 +104,6 @@ module tme_top
   search_info_t [               Lanes-1:0]                                  fme_out_info;
   logic         [               Lanes-1:0]                                  fme_idle;
   logic         [               Lanes-1:0][ CtuRowBits-1:0]                 fme_ctu_y;
-  logic         [               Lanes-1:0][            5:0]                 win_ctu_y;
   logic         [               Lanes-1:0]                                  fme_src_buffer;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_next_en;
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_next_x;
@@ -213,13 +212,6 @@ module tme_top
       .idle_o      (rd_idle)
   );
 
-  // Refined CTU row at the width of the window's port, until refinement gives all 7 bits
-  logic [Lanes-1:0][CtuRowBits-1:0] win_ctu_y;
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) win_ctu_y[lane] = CtuRowBits'(fme_ctu_y[lane]);
-  end
-
   // Window, source and fetch control
   tme_win #(
       .Cfg(Cfg)
@@ -250,7 +242,7 @@ module tme_top
       .fme_ref_en_i    (fme_ref_en),
       .fme_ref_x_i     (fme_ref_x),
       .fme_ref_y_i     (fme_ref_y),
-      .fme_ctu_y_i     (win_ctu_y),
+      .fme_ctu_y_i     (fme_ctu_y),
       .fme_ref_gnt_o   (fme_ref_gnt),
       .fme_ref_data_o  (fme_ref_data),
       .fme_src_next_en_i(fme_src_next_en),
@@ -470,11 +462,6 @@ module tme_top
         .src_buffer_o (fme_src_buffer[lane]),
         .idle_o       (fme_idle[lane])
     );
-  end
-
-  // The window takes six bits of the refined CTU's row until it walks 68 rows
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_win_row
-    assign win_ctu_y[lane] = 6'(fme_ctu_y[lane]);
   end
 
   // Join of the lanes
