@@ -2,7 +2,10 @@
 module tme_tb_apb
   import tme_pkg::*;
   import tme_tb_pkg::*;
-(
+#(
+    parameter type apb_req_t = tme_pkg::apb_req_t,
+    parameter type apb_rsp_t = tme_pkg::apb_rsp_t
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     output apb_req_t apb_req_o,
@@ -16,15 +19,14 @@ module tme_tb_apb
       tme_apb_request request;
       bench.apb.get(request);
       @(posedge clk_i);
-      apb_req_o <= '{
-          paddr: ApbAddrBits'(request.addr),
-          pprot: 3'b000,
-          psel: 1'b1,
-          penable: 1'b0,
-          pwrite: request.write,
-          pwdata: request.wdata,
-          pstrb: request.write ? 4'hF : 4'h0
-      };
+      // The address takes as many bits as the slave decodes
+      apb_req_o.paddr   <= request.addr;
+      apb_req_o.pprot   <= 3'b000;
+      apb_req_o.psel    <= 1'b1;
+      apb_req_o.penable <= 1'b0;
+      apb_req_o.pwrite  <= request.write;
+      apb_req_o.pwdata  <= request.wdata;
+      apb_req_o.pstrb   <= request.write ? 4'hF : 4'h0;
       @(posedge clk_i);
       apb_req_o.penable <= 1'b1;
       do begin

@@ -19,10 +19,11 @@ module tme_tb_dram
   localparam int unsigned MaxBurstBytes = 512;
   localparam int unsigned NumIds = 1 << AxiIdBits;
 
-  // Settings, errors and statistics shared with the tests
+  // Settings, errors and statistics shared with the tests. A testbench with several memory
+  // models gives each its own state before the first clock edge.
   tme_dram_state state;
 
-  initial state = bench.dram;
+  initial if (state == null) state = bench.dram;
 
   typedef struct {
     int unsigned id;

@@ -9,10 +9,11 @@ module tme_tb_sink
     output rec_rsp_t rec_rsp_o
 );
 
-  // Back-pressure settings and the records, shared with the tests
+  // Back-pressure settings and the records, shared with the tests. A testbench with several
+  // sinks gives each its own state before the first clock edge.
   tme_sink_state state;
 
-  initial state = bench.sink;
+  initial if (state == null) state = bench.sink;
 
   tme_record current;
   logic ready_q;
