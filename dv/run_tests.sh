@@ -34,10 +34,11 @@ if [[ -n $duplicates ]]; then
   exit 2
 fi
 
-# The long runs start first, then the top-level tests of the large build, which take several times
-# as long as those of the small build, and the unit tests last, so that no long run is left alone
-# at the end. Within each group the runs from unknown values go first, being the slower.
-awk '{print (/ \+long/ ? 0 : $3 != "tb" ? 3 : $2 == "large" ? 1 : 2), ($6 == "-" ? 0 : 1), NR, $0}' \
+# The long runs start first, then the top-level tests of the large build and of the builds made
+# from it, which take several times as long as those of the small build, and the unit tests last,
+# so that no long run is left alone at the end. Within each group the runs from unknown values go
+# first, being the slower.
+awk '{print (/ \+long/ ? 0 : $3 !~ /^tb(_tile2)?$/ ? 3 : $2 != "small" ? 1 : 2), ($6 == "-" ? 0 : 1), NR, $0}' \
   "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
 
 # One folder per test, holding its log and exit code
@@ -47,7 +48,7 @@ run_one() {
   local dir=$out/$name
   rm -rf "$dir"
   mkdir -p "$dir"
-  if [[ ! $build =~ ^(small|large)$ || ! $seed =~ ^[0-9]+$ || -z $state ]]; then
+  if [[ ! $build =~ ^(small|large|tile|tile2)$ || ! $seed =~ ^[0-9]+$ || -z $state ]]; then
     echo "malformed line: $1" > "$dir/log"
     echo 2 > "$dir/rc"
     return

@@ -126,9 +126,14 @@ package tme_tb_pkg;
   localparam int unsigned MaxQp = 51;
   localparam int unsigned FieldEntryBytes = 16;
 
-  // Build under test
+  // Build under test; the tile build and the two-engine block are the large build with more
+  // ring slots
 `ifdef TME_BUILD_LARGE
   localparam tme_cfg_t TbCfg = TmeCfgLarge;
+`elsif TME_BUILD_TILE
+  localparam tme_cfg_t TbCfg = TmeCfgTile;
+`elsif TME_BUILD_TILE2
+  localparam tme_cfg_t TbCfg = TmeCfgTile;
 `else
   localparam tme_cfg_t TbCfg = TmeCfgSmall;
 `endif
