@@ -57,7 +57,7 @@ typedef struct {
   int mv[2];
 } tme_lb_entry_t;
 
-static tme_lb_entry_t line_buffer[2][256];
+static tme_lb_entry_t line_buffer[2][4 * TME_MAX_CTU_COLS];
 static tme_plane_t src_plane;
 static tme_plane_t ref_plane[2];
 
@@ -172,7 +172,7 @@ void tme_model_apb_refused(void) {
 /* Job decode and validation */
 static void decode_job(const uint32_t *word, tme_job_t *out) {
   memset(out, 0, sizeof(*out));
-  out->width = (int)(word[0] & 0x1FFFu);
+  out->width = (int)(word[0] & 0x3FFFu);
   out->height = (int)((word[0] >> 16) & 0x1FFFu);
   out->bit10 = (int)(word[1] & 1u);
   out->num_refs = (int)((word[1] >> 1) & 3u);
@@ -206,13 +206,17 @@ static void decode_job(const uint32_t *word, tme_job_t *out) {
   out->ctu_rows = (out->height + 63) / 64;
   out->block_cols = (out->width + 15) / 16;
   out->block_rows = (out->height + 15) / 16;
+  out->tile_first = (int)(word[18] & 0x7Fu);
+  out->tile_count = (int)((word[18] >> 16) & 0xFFu);
+  out->tile_cols = out->tile_count ? out->tile_count : out->ctu_cols - out->tile_first;
 }
 
 static int validate_job(tme_job_t *j) {
   int refs_used = j->num_refs < build.lanes ? j->num_refs : build.lanes;
 
-  if (j->width == 0 || j->height == 0 || j->width % 8 || j->height % 8 || j->width > 4096 ||
-      j->height > 2176)
+  int whole_picture = j->tile_first == 0 && j->tile_count == 0;
+  if (j->width == 0 || j->height == 0 || j->width % 8 || j->height % 8 || j->width > 8192 ||
+      j->height > 4352 || (j->width > 4096 && whole_picture))
     return TME_REJ_SIZE;
 
   if (j->bit10 && !build.ten_bit) return TME_REJ_DEPTH;
@@ -253,6 +257,10 @@ static int validate_job(tme_job_t *j) {
     return TME_REJ_FEATURE;
 
   if (j->metric > TME_METRIC_SAD) return TME_REJ_METRIC;
+
+  if (j->tile_first >= j->ctu_cols) return TME_REJ_TILE_EMPTY;
+  if (j->tile_first + j->tile_count > j->ctu_cols) return TME_REJ_TILE_PAST;
+  if (j->tile_cols > TME_MAX_TILE_COLS) return TME_REJ_TILE_WIDE;
 
   return 0;
 }
@@ -500,13 +508,14 @@ typedef struct {
 
 static void predictors(int lane, int cx, int cy, const tme_left_t *left, tme_pred_t *pred) {
   for (int u = 0; u < TME_UNITS; u++) {
-    int left_ok = cx > 0 && left->valid;
+    int left_ok = cx > job.tile_first && left->valid;
     const int *left_mv = left->mv[u == 0 ? 0 : (u <= 2 ? 1 : 2)];
 
-    int column = u == 0 ? (cx + 1 < job.ctu_cols ? 4 * cx + 4 : 4 * cx + 3)
+    int tile_end = job.tile_first + job.tile_cols;
+    int column = u == 0 ? (cx + 1 < tile_end ? 4 * cx + 4 : 4 * cx + 3)
                         : 4 * cx + ((u - 1) & 1 ? 3 : 1);
     int above_ok = cy > 0 && column < job.block_cols && line_buffer[lane][column].valid;
-    const int *above_mv = line_buffer[lane][column < 256 ? column : 255].mv;
+    const int *above_mv = line_buffer[lane][column].mv;
 
     int bx = u == 0 ? 4 * cx + 2 : 4 * cx + 2 * ((u - 1) & 1) + 1;
     int by = u == 0 ? 4 * cy + 2 : 4 * cy + 2 * ((u - 1) >> 1) + 1;
@@ -533,7 +542,7 @@ static int reserve(void **buffer, size_t *room, size_t bytes) {
 }
 
 static int reserve_results(void) {
-  size_t ctus = (size_t)job.ctu_cols * (size_t)job.ctu_rows;
+  size_t ctus = (size_t)job.tile_cols * (size_t)job.ctu_rows;
   size_t record_bytes = ctus * (size_t)build.record_beats * 16u;
   size_t field_bytes = (size_t)job.block_cols * (size_t)job.block_rows * 16u;
 
@@ -557,7 +566,8 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
   static tme_lane_search_t search;
   static tme_entry_t entry[2][TME_MAX_PUS_LANE];
   static tme_entry_t bi[TME_TWO_NX_TWO_N];
-  int index = cy * job.ctu_cols + cx;
+  int index = cy * job.tile_cols + cx - job.tile_first;
+  int tile_last = job.tile_first + job.tile_cols - 1;
   uint32_t *record = records + (size_t)index * (size_t)build.record_beats * 4u;
   int refine_on = refine_built && job.refine;
   int bi_on = bi_built && job.bi;
@@ -668,8 +678,8 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
   put_bits(beat, 8, 8, (uint64_t)cy);
   put_bits(beat, 16, 16, (uint64_t)job.tag);
   put_bits(beat, 56, 1, (uint64_t)marked);
-  put_bits(beat, 57, 1, cx == job.ctu_cols - 1);
-  put_bits(beat, 58, 1, cx == job.ctu_cols - 1 && cy == job.ctu_rows - 1);
+  put_bits(beat, 57, 1, cx == tile_last);
+  put_bits(beat, 58, 1, cx == tile_last && cy == job.ctu_rows - 1);
   put_bits(beat, 59, 1, (uint64_t)src_err);
   put_bits(beat, 60, 1, (uint64_t)strip_err);
   put_bits(beat, 61, 1, (uint64_t)fld_err);
@@ -678,7 +688,7 @@ static void run_ctu(int cx, int cy, const uint8_t *strip_bad, tme_left_t *left) 
   put_bits(beat, 66, 2, (uint64_t)job.num_refs);
   put_bits(beat, 68, 1, job.metric == TME_METRIC_SAD);
   put_bits(beat, 69, 1, (uint64_t)job.bi);
-  put_bits(beat, 112, 16, (uint64_t)index);
+  put_bits(beat, 112, 16, (uint64_t)(cy * job.ctu_cols + cx));
   if (!marked) {
     int stopped = 0;
     for (int l = 0; l < job.num_refs && l < build.lanes; l++) stopped |= stops[2 * index + l];
@@ -753,15 +763,16 @@ int tme_model_run(void) {
   }
 
   memset(line_buffer, 0, sizeof(line_buffer));
-  uint8_t strip_bad[64];
+  uint8_t strip_bad[TME_MAX_CTU_COLS];
   tme_left_t left[2];
   for (int cy = 0; cy < job.ctu_rows; cy++) {
     strip_errors(cy, strip_bad);
     memset(left, 0, sizeof(left));
-    for (int cx = 0; cx < job.ctu_cols; cx++) run_ctu(cx, cy, strip_bad, left);
+    for (int cx = job.tile_first; cx < job.tile_first + job.tile_cols; cx++)
+      run_ctu(cx, cy, strip_bad, left);
   }
 
-  job_records = job.ctu_cols * job.ctu_rows;
+  job_records = job.tile_cols * job.ctu_rows;
   return job_records;
 }
 
@@ -779,6 +790,8 @@ int tme_model_field_byte(unsigned int addr) {
   uint32_t by = offset / job.fout_stride;
   uint32_t bx = (offset % job.fout_stride) / 16u;
   if (by >= (uint32_t)job.block_rows || bx >= (uint32_t)job.block_cols) return -1;
+  if (bx < 4u * (uint32_t)job.tile_first || bx >= 4u * (uint32_t)(job.tile_first + job.tile_cols))
+    return -1;
   return field[((size_t)by * (size_t)job.block_cols + bx) * 16u + offset % 16u];
 }
 
@@ -825,8 +838,8 @@ int tme_model_refine_cost(int record, int lane, int pu, int qx, int qy, unsigned
   uint32_t satd;
   int mvd_sum;
   const tme_ctu_refine_t *c = &refine_log[record];
-  tme_refine_cost(&build, &job, &src_plane, &ref_plane[lane], record % job.ctu_cols,
-                  record / job.ctu_cols, c->lambda, c->pred[lane], pu, qx, qy, &sad, &satd, cost,
+  tme_refine_cost(&build, &job, &src_plane, &ref_plane[lane],
+                  job.tile_first + record % job.tile_cols, record / job.tile_cols, c->lambda, c->pred[lane], pu, qx, qy, &sad, &satd, cost,
                   &mvd_sum);
   *metric = job.metric == TME_METRIC_SAD ? sad : satd;
   return 1;

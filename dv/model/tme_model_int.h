@@ -13,16 +13,18 @@
 #define TME_MAX_PUS_LANE 337
 #define TME_TWO_NX_TWO_N 85
 #define TME_PAD 256
+#define TME_MAX_CTU_COLS 128
+#define TME_MAX_TILE_COLS 64
 
 /* Register offsets */
 #define TME_REG_PUSH 0x024u
 #define TME_REG_STAGE_FIRST 0x040u
-#define TME_REG_STAGE_LAST 0x084u
+#define TME_REG_STAGE_LAST 0x088u
 #define TME_REG_LAMBDA_FIRST 0x200u
 #define TME_REG_LAMBDA_LAST 0x2CCu
 #define TME_REG_STEP_FIRST 0x400u
 #define TME_REG_STEP_LAST 0x7FCu
-#define TME_STAGE_WORDS 18
+#define TME_STAGE_WORDS 19
 
 enum { TME_METRIC_SATD, TME_METRIC_SAD };
 
@@ -38,7 +40,10 @@ enum {
   TME_REJ_BUDGET,
   TME_REJ_PROGRAM,
   TME_REJ_FEATURE,
-  TME_REJ_METRIC
+  TME_REJ_METRIC,
+  TME_REJ_TILE_EMPTY,
+  TME_REJ_TILE_PAST,
+  TME_REJ_TILE_WIDE
 };
 
 typedef struct {
@@ -99,6 +104,9 @@ typedef struct {
   int tscale[2];
   int ctu_cols;
   int ctu_rows;
+  int tile_first;
+  int tile_count;
+  int tile_cols;
   int block_cols;
   int block_rows;
   int num_steps;

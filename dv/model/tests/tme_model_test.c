@@ -71,6 +71,8 @@ typedef struct {
   uint32_t fout_base;
   uint32_t fout_stride;
   int tscale[2];
+  int tile_first;
+  int tile_count;
 } job_cfg_t;
 
 static uint32_t stride_for(int width, int bps) { return ((uint32_t)(width * bps) + 63u) & ~63u; }
@@ -125,6 +127,7 @@ static void push_job(const job_cfg_t *c) {
   tme_model_apb_write(0x07C, c->fout_stride);
   tme_model_apb_write(0x080, ((uint32_t)c->tscale[0] & 0xFFFFu) | ((uint32_t)c->tscale[1] << 16));
   tme_model_apb_write(0x084, ((uint32_t)c->metric & 3u) | (((uint32_t)c->clip & 0xFFu) << 8));
+  tme_model_apb_write(0x088, ((uint32_t)c->tile_first & 0x7Fu) | (((uint32_t)c->tile_count & 0xFFu) << 16));
   tme_model_apb_write(0x024, 1);
 }
 
@@ -372,8 +375,11 @@ static void test_validation(void) {
     c.src_stride = 8192;
     CHECK(run_reason(&c) == -1, "width above 4096");
     c = base;
+    c.height = 4360;
+    CHECK(run_reason(&c) == -1, "height above 4352");
+    c = base;
     c.height = 2184;
-    CHECK(run_reason(&c) == -1, "height above 2176");
+    CHECK(run_reason(&c) == 2 * 35, "height above 2176 passes");
     c = base;
     c.width = 4096;
     c.height = 2176;
@@ -383,6 +389,92 @@ static void test_validation(void) {
     c.qp_stride = 64;
     c.budget = 0;
     CHECK(run_reason(&c) == -7, "largest picture passes the size check");
+
+    /* Wide pictures and the tile checks, which come last */
+    job_cfg_t wide = base;
+    wide.width = 8192;
+    wide.height = 64;
+    wide.src_stride = stride_for(8192, 1);
+    wide.ref_stride[0] = wide.src_stride;
+    wide.qp_stride = 128;
+    wide.fin_stride = 16 * 512;
+    wide.fout_stride = 16 * 512;
+    c = wide;
+    CHECK(run_reason(&c) == -1, "width above 4096 with the whole-picture tile");
+    c.tile_first = 64;
+    CHECK(run_reason(&c) == 64, "right half of an 8192-wide picture");
+    c.tile_first = 0;
+    c.tile_count = 64;
+    CHECK(run_reason(&c) == 64, "left half of an 8192-wide picture");
+    c.tile_count = 65;
+    CHECK(run_reason(&c) == -13, "tile of 65 columns");
+    c.tile_count = 128;
+    CHECK(run_reason(&c) == -13, "tile of the whole 8192-wide picture");
+    c.tile_count = 129;
+    CHECK(run_reason(&c) == -12, "tile one column past the picture");
+    c.tile_first = 63;
+    c.tile_count = 0;
+    CHECK(run_reason(&c) == -13, "tile from column 63 to the end");
+    c.tile_first = 127;
+    c.tile_count = 2;
+    CHECK(run_reason(&c) == -12, "tile from the last column, two wide");
+    c.tile_count = 1;
+    CHECK(run_reason(&c) == 1, "tile of the last column");
+    c.width = 8200;
+    c.src_stride = stride_for(8200, 1);
+    c.ref_stride[0] = c.src_stride;
+    CHECK(run_reason(&c) == -1, "width above 8192 with a tile");
+    c = wide;
+    c.height = 4352;
+    c.tile_count = 64;
+    c.budget = 0;
+    CHECK(run_reason(&c) == -7, "8192x4352 with a tile passes the size check");
+    c = wide;
+    c.width = 4104;
+    c.tile_first = 1;
+    CHECK(run_reason(&c) == 64, "4104 wide without its first column");
+    c = base;
+    c.tile_first = 2;
+    CHECK(run_reason(&c) == -11, "tile starting at the picture's CTU columns");
+    c.tile_first = 127;
+    c.tile_count = 1;
+    CHECK(run_reason(&c) == -11, "tile empty before past");
+    c.tile_first = 1;
+    c.tile_count = 2;
+    CHECK(run_reason(&c) == -12, "tile past the picture");
+    c.tile_count = 255;
+    CHECK(run_reason(&c) == -12, "largest count");
+    c.tile_count = 1;
+    CHECK(run_reason(&c) == 1, "tile of the right column");
+    c.tile_first = 0;
+    CHECK(run_reason(&c) == 1, "tile of the left column");
+    c.tile_count = 2;
+    CHECK(run_reason(&c) == 2, "tile of both columns");
+    c.tile_first = 2;
+    c.metric = 2;
+    CHECK(run_reason(&c) == -10, "metric before the tile");
+    c = wide;
+    c.tile_count = 200;
+    c.range_x = 0;
+    CHECK(run_reason(&c) == -6, "range before the tile");
+    c = wide;
+    c.src_stride = 4096;
+    CHECK(run_reason(&c) == -1, "size before stride");
+    c.tile_count = 64;
+    CHECK(run_reason(&c) == -4, "stride of the picture, not of the tile");
+    c = wide;
+    c.tile_count = 64;
+    c.qp_stride = 64;
+    CHECK(run_reason(&c) == -4, "QP stride below the picture's CTU columns");
+    c.qp_stride = 128;
+    c.fout_stride = 16 * 256;
+    CHECK(run_reason(&c) == -4, "field-out stride below the picture's block columns");
+    /* The first column has 7 bits and the count 8 */
+    c = base;
+    CHECK(run_reason(&c) == 2, "staging of the base job");
+    tme_model_apb_write(0x088, 0xFF01FF81u);
+    tme_model_apb_write(0x024, 1);
+    CHECK(tme_model_run() == 1 && rec_bits(0, 0, 0, 8) == 1, "tile word 0xFF01FF81 is column 1");
     c = base;
     c.bit10 = 1;
     CHECK(run_reason(&c) == (large ? -4 : -2), "10-bit samples");
@@ -1019,6 +1111,9 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
   int rows = (c->height + 63) / 64;
   int bcols = (c->width + 15) / 16;
   int brows = (c->height + 15) / 16;
+  int first = c->tile_first;
+  int tcols = c->tile_count ? c->tile_count : cols - first;
+  int tend = first + tcols;
   bf_pictures_t pics;
   static bf_lane_t s;
   static bf_result_t want[2][337];
@@ -1027,8 +1122,8 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
   int left_valid = 0;
   int left_mv[2][3][2];
 
-  CHECK(records == cols * rows, "records %d, want %d", records, cols * rows);
-  if (records != cols * rows) return;
+  CHECK(records == tcols * rows, "records %d, want %d", records, tcols * rows);
+  if (records != tcols * rows) return;
 
   memset(&pics, 0, sizeof(pics));
   pics.width = c->width;
@@ -1042,12 +1137,12 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
 
   int errors_before = failures;
   for (int cy = 0; cy < rows; cy++)
-    for (int cx = 0; cx < cols; cx++) {
-      int r = cy * cols + cx;
+    for (int cx = first; cx < tend; cx++) {
+      int r = cy * tcols + cx - first;
       int marked = (int)rec_bits(r, 0, 56, 1);
       int qp = tb_mem_read8(c->qp_base + (uint32_t)cy * c->qp_stride + (uint32_t)cx);
       qp = qp > 51 ? 51 : qp;
-      if (cx == 0) left_valid = 0;
+      if (cx == first) left_valid = 0;
 
       /* Header */
       CHECK(rec_bits(r, 0, 0, 8) == (uint64_t)cx && rec_bits(r, 0, 8, 8) == (uint64_t)cy,
@@ -1055,12 +1150,12 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
       CHECK(rec_bits(r, 0, 16, 16) == (uint64_t)c->tag, "CTU %d tag", r);
       CHECK(marked == (int)(rec_bits(r, 0, 59, 1) | rec_bits(r, 0, 60, 1) | rec_bits(r, 0, 61, 1)),
             "CTU %d marked equals its error flags", r);
-      CHECK(rec_bits(r, 0, 57, 1) == (uint64_t)(cx == cols - 1), "CTU %d last of row", r);
-      CHECK(rec_bits(r, 0, 58, 1) == (uint64_t)(r == cols * rows - 1), "CTU %d last", r);
+      CHECK(rec_bits(r, 0, 57, 1) == (uint64_t)(cx == tend - 1), "CTU %d last of row", r);
+      CHECK(rec_bits(r, 0, 58, 1) == (uint64_t)(r == tcols * rows - 1), "CTU %d last", r);
       CHECK(rec_bits(r, 0, 62, 1) == (uint64_t)(refine_on && c->refine), "CTU %d refinement flag", r);
       CHECK(rec_bits(r, 0, 63, 1) == (uint64_t)c->temporal, "CTU %d temporal flag", r);
       CHECK(rec_bits(r, 0, 66, 2) == (uint64_t)c->refs, "CTU %d references", r);
-      CHECK(rec_bits(r, 0, 112, 16) == (uint64_t)r, "CTU %d raster index", r);
+      CHECK(rec_bits(r, 0, 112, 16) == (uint64_t)(cy * cols + cx), "CTU %d raster index", r);
       CHECK(rec_bits(r, 0, 68, 1) == (uint64_t)(c->metric == 1), "CTU %d metric flag", r);
       CHECK(rec_bits(r, 0, 69, 1) == (uint64_t)c->bi, "CTU %d bi-prediction flag", r);
       CHECK(rec_bits(r, 0, 38, 2) == 0 && rec_bits(r, 0, 70, 2) == 0, "CTU %d reserved bits", r);
@@ -1089,12 +1184,12 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
         s.lambda = test_lambda[qp];
 
         for (int u = 0; u < 5; u++) {
-          int left_ok = cx > 0 && left_valid;
+          int left_ok = cx > first && left_valid;
           int *left = left_mv[l][u == 0 ? 0 : (u <= 2 ? 1 : 2)];
 
-          int column = u == 0 ? (cx + 1 < cols ? 4 * cx + 4 : 4 * cx + 3)
+          int column = u == 0 ? (cx + 1 < tend ? 4 * cx + 4 : 4 * cx + 3)
                               : 4 * cx + ((u == 1 || u == 3) ? 1 : 3);
-          int above_record = r - cols + (column / 4 - cx);
+          int above_record = r - tcols + (column / 4 - cx);
           int above_ok = cy > 0 && column < bcols && !rec_bits(above_record, 0, 56, 1);
           int above[2] = {0, 0};
           if (above_ok) {
@@ -1276,7 +1371,14 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
   CHECK(tme_model_budget_count() == stopped, "budget count %d, the records give %d", tme_model_budget_count(),
         stopped);
 
-  /* Bytes around the field are not written */
+  /* Blocks of other tiles and the bytes around the field are not written */
+  for (int by = 0; by < brows; by++)
+    for (int bx = 0; bx < bcols; bx++)
+      if (bx < 4 * first || bx >= 4 * tend)
+        for (uint32_t k = 0; k < 16u; k += 5)
+          CHECK(tme_model_field_byte(c->fout_base + (uint32_t)by * c->fout_stride + 16u * (uint32_t)bx + k) ==
+                    -1,
+                "byte %u of block (%d,%d) outside the tile", k, bx, by);
   CHECK(tme_model_field_byte(c->fout_base - 1) == -1, "byte before the field");
   for (int by = 0; by < brows; by++)
     for (uint32_t k = 16u * (uint32_t)bcols; k < c->fout_stride; k += 7)
@@ -1285,8 +1387,9 @@ static void bf_check_job_as(int large, const job_cfg_t *c, int records, int refi
   CHECK(tme_model_field_byte(c->fout_base + (uint32_t)brows * c->fout_stride) == -1, "byte after the field");
 
   if (failures != errors_before)
-    printf("  in job %dx%d %s bit10 %d refs %d program %d budget %d\n", c->width, c->height,
-           large ? "large" : "small", c->bit10, c->refs, c->program, c->budget);
+    printf("  in job %dx%d tile %d+%d %s bit10 %d refs %d program %d budget %d\n", c->width,
+           c->height, first, tcols, large ? "large" : "small", c->bit10, c->refs, c->program,
+           c->budget);
   free(pics.src);
   free(pics.src_full);
   for (int l = 0; l < 2; l++) {
@@ -1583,7 +1686,7 @@ static void test_marks(void) {
 }
 
 /* Random jobs against the independent checker */
-static void test_random(int jobs, int features) {
+static void test_random(int jobs, int features, int tiles) {
   for (int k = 0; k < jobs; k++) {
     int large = (int)(rng() & 1);
     tb_mem_init(MEM_BYTES);
@@ -1662,6 +1765,12 @@ static void test_random(int jobs, int features) {
       uint32_t base = where == 0 ? c.src_base : where == 1 ? c.ref_base[0] : where == 2 ? c.qp_base : c.fin_base;
       uint32_t at = base + rng() % (uint32_t)(c.src_stride * (uint32_t)c.height);
       tme_model_error_range(at, at + 1);
+    }
+
+    /* Any tile of the picture, a count of 0 reaching its last column */
+    if (tiles) {
+      c.tile_first = rng_range(0, cols - 1);
+      c.tile_count = rng() & 1 ? 0 : rng_range(1, cols - c.tile_first);
     }
 
     push_job(&c);
@@ -1860,6 +1969,177 @@ static void test_refine(void) {
   }
 }
 
+/* Tiles */
+static int same_results(int large, int records_a, const uint32_t *beats_a, const uint8_t *field_a,
+                        const job_cfg_t *c) {
+  int beats = large ? 762 : 172;
+  int brows = (c->height + 15) / 16;
+  int same = tme_model_record_beats() == beats;
+  for (int r = 0; r < records_a && same; r++)
+    for (int b = 0; b < beats && same; b++) {
+      svBitVecVal word[4];
+      tme_model_beat(r, b, word);
+      same = memcmp(word, beats_a + 4 * ((size_t)r * (size_t)beats + (size_t)b), 16) == 0;
+    }
+  for (uint32_t a = 0; a < (uint32_t)brows * c->fout_stride && same; a++)
+    same = tme_model_field_byte(c->fout_base + a) == field_a[a];
+  return same;
+}
+
+static void keep_results(int large, int records, uint32_t **beats, uint8_t **field, const job_cfg_t *c) {
+  int per = large ? 762 : 172;
+  int brows = (c->height + 15) / 16;
+  *beats = (uint32_t *)malloc(sizeof(uint32_t) * 4u * (size_t)records * (size_t)per);
+  *field = (uint8_t *)malloc((size_t)brows * c->fout_stride);
+  for (int r = 0; r < records; r++)
+    for (int b = 0; b < per; b++) tme_model_beat(r, b, *beats + 4 * ((size_t)r * (size_t)per + (size_t)b));
+  for (uint32_t a = 0; a < (uint32_t)brows * c->fout_stride; a++)
+    (*field)[a] = (uint8_t)tme_model_field_byte(c->fout_base + a);
+}
+
+/* Temporal entries pointing left and right, so that the first CTU of a tile row starts far from
+   zero when its left neighbour in the picture is not available */
+static void fill_field_in(const job_cfg_t *c, int value_x, int value_y) {
+  int bcols = (c->width + 15) / 16;
+  int brows = (c->height + 15) / 16;
+  for (int by = 0; by < brows; by++)
+    for (int bx = 0; bx < bcols; bx++) {
+      uint32_t a = c->fin_base + (uint32_t)by * c->fin_stride + 16u * (uint32_t)bx;
+      int vx = (bx & 1) ? value_x : -value_x;
+      tb_mem_write64(a, (uint64_t)(uint16_t)vx | ((uint64_t)(uint16_t)value_y << 16) |
+                            ((uint64_t)(uint16_t)-vx << 32) | ((uint64_t)(uint16_t)value_y << 48));
+      tb_mem_write64(a + 8, 3);
+    }
+}
+
+static void test_tiles(void) {
+  for (int variant = 0; variant < 4; variant++) {
+    int large = variant & 1;
+    int features = variant >= 2;
+    tb_mem_init(MEM_BYTES);
+    tme_model_init(large);
+    tme_model_build_refinement(features);
+    tme_model_build_bi(features);
+    job_cfg_t c = default_job(576, 128, large && features);
+    c.refs = large ? 2 : 1;
+    c.bi = large && features;
+    c.refine = features;
+    c.amp = large;
+    c.temporal = 1;
+    c.range_x = large ? 128 : 64;
+    c.range_y = 40;
+    c.tag = 0x0777 + variant;
+    write_step(0, 0, TME_SRC_MVP, 0, 2, 0, 0, 6, 4, 2);
+    write_step(0, 1, TME_SRC_PRIOR, 1, 1, 0, 0, 2, 2, 0);
+    write_lambdas(40);
+    fill_qp(&c, 28);
+    fill_shifted(&c, 0, 9, -4, 11);
+    if (c.refs == 2) fill_shifted(&c, 1, -13, 5, 11);
+    fill_field_in(&c, 4 * 37, 8);
+
+    /* The whole-picture tile written out equals the reset value */
+    push_job(&c);
+    int records = tme_model_run();
+    CHECK(records == 18, "whole picture records %d", records);
+    bf_check_job_as(large, &c, records, features, features);
+    uint32_t *beats;
+    uint8_t *field;
+    keep_results(large, records, &beats, &field, &c);
+    c.tile_count = 9;
+    push_job(&c);
+    CHECK(tme_model_run() == 18 && same_results(large, 18, beats, field, &c),
+          "variant %d: tile 0+9 differs from the whole picture", variant);
+    c.tile_count = 0;
+
+    /* Left, middle, right and one-column tiles; one CTU row is enough apart from the line buffer */
+    int tile[6][2] = {{0, 3}, {3, 4}, {7, 0}, {4, 1}, {0, 1}, {8, 1}};
+    for (int t = 0; t < 6; t++) {
+      c.tile_first = tile[t][0];
+      c.tile_count = tile[t][1];
+      int tcols = c.tile_count ? c.tile_count : 9 - c.tile_first;
+      push_job(&c);
+      records = tme_model_run();
+      CHECK(records == 2 * tcols, "tile %d+%d records %d", c.tile_first, tcols, records);
+      bf_check_job_as(large, &c, records, features, features);
+
+      /* The first CTU has no left or above neighbour in the tile, so its D unit takes the
+         temporal entry of block (4cx+2, 2), which points left at an even column */
+      int r0_mvp_x = sext(rec_bits(0, 1, 0, 12), 12);
+      int want_x = -4 * 37;
+      CHECK(r0_mvp_x == want_x, "tile %d+%d first CTU's D MVP x %d, want %d", c.tile_first, tcols,
+            r0_mvp_x, want_x);
+    }
+    c.tile_first = 0;
+    c.tile_count = 0;
+    free(beats);
+    free(field);
+  }
+
+  /* A strip error beside the tile marks the tile's CTUs whose windows hold the strip */
+  for (int large = 0; large < 2; large++) {
+    int reach = large ? 3 : 2;
+    tb_mem_init(MEM_BYTES);
+    tme_model_init(large);
+    write_step(0, 0, TME_SRC_ZERO, 1, 1, 0, 0, 1, 1, 0);
+    job_cfg_t c = default_job(1024, 64, 0);
+    c.tile_first = 6;
+    c.tile_count = 4;
+    for (int s = 0; s < 16; s++) {
+      tme_model_error_clear();
+      uint32_t at = c.ref_base[0] + 20u * c.ref_stride[0] + 64u * (uint32_t)s + 5u;
+      tme_model_error_range(at, at + 1);
+      push_job(&c);
+      int records = tme_model_run();
+      CHECK(records == 4, "strip error records");
+      for (int k = 0; k < 4; k++) {
+        int cx = 6 + k;
+        int want = s >= cx - reach && s <= cx + reach;
+        CHECK(tme_model_marked(k) == want && (int)rec_bits(k, 0, 60, 1) == want,
+              "%s strip %d error, CTU %d mark %d", large ? "large" : "small", s, cx,
+              tme_model_marked(k));
+      }
+    }
+    tme_model_error_clear();
+  }
+
+  /* An 8192-wide picture in two tiles of 64 columns, two CTU rows */
+  tb_mem_init(MEM_BYTES);
+  tme_model_init(1);
+  write_step(0, 0, TME_SRC_MVP, 0, 2, 0, 0, 4, 2, 0);
+  write_step(0, 1, TME_SRC_PRIOR, 1, 1, 0, 0, 1, 1, 0);
+  write_lambdas(20);
+  job_cfg_t c = default_job(8192, 128, 0);
+  c.qp_stride = 128;
+  c.range_x = 128;
+  fill_qp(&c, 30);
+  fill_shifted(&c, 0, 3, 2, 5);
+  for (int half = 0; half < 2; half++) {
+    c.tile_first = 64 * half;
+    c.tile_count = half ? 0 : 64;
+    push_job(&c);
+    int records = tme_model_run();
+    CHECK(records == 128, "8192-wide half %d records %d", half, records);
+    bf_check_job(1, &c, records);
+    CHECK(rec_bits(127, 0, 112, 16) == (uint64_t)(128 + 64 * half + 63) &&
+              rec_bits(127, 0, 0, 8) == (uint64_t)(64 * half + 63) && rec_bits(127, 0, 8, 8) == 1,
+          "8192-wide half %d last record position", half);
+  }
+
+  /* A picture of 68 CTU rows */
+  tb_mem_init(MEM_BYTES);
+  tme_model_init(0);
+  write_step(0, 0, TME_SRC_ZERO, 1, 1, 0, 0, 2, 2, 0);
+  write_lambdas(12);
+  c = default_job(128, 4352, 0);
+  fill_qp(&c, 30);
+  fill_shifted(&c, 0, -1, 1, 6);
+  push_job(&c);
+  int records = tme_model_run();
+  CHECK(records == 136, "68 rows records %d", records);
+  bf_check_job(0, &c, records);
+  CHECK(rec_bits(135, 0, 8, 8) == 67 && rec_bits(135, 0, 58, 1) == 1, "68 rows last record");
+}
+
 int main(int argc, char **argv) {
   int jobs = argc > 1 ? atoi(argv[1]) : 60;
   rng_state = argc > 2 ? (uint32_t)strtoul(argv[2], NULL, 0) : 0x1234567u;
@@ -1876,8 +2156,11 @@ int main(int argc, char **argv) {
   test_marks();
   test_refine_arithmetic();
   test_refine();
-  test_random(jobs, 0);
-  test_random(jobs / 6, 1);
+  test_random(jobs, 0, 0);
+  test_random(jobs / 6, 1, 0);
+  test_tiles();
+  test_random(jobs / 3, 0, 1);
+  test_random(jobs / 6, 1, 1);
 
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
