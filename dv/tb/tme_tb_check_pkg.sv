@@ -240,20 +240,23 @@ package tme_tb_check_pkg;
       string where = $sformatf(
           "%sjob %0d record %0d (CTU %0d,%0d)", source, job.tag, expected_raster, h.cx, h.cy
       );
-      int unsigned cols = job.ctu_cols();
+      int unsigned cols = job.tile_count();
       int unsigned total = job.ctus();
+      int unsigned cx = job.tile_first + expected_raster % cols;
+      int unsigned cy = expected_raster / cols;
       int mvp_x[2][NumUnits];
       int mvp_y[2][NumUnits];
       logic [127:0] beat0 = record.beats[0];
       records_checked++;
 
-      // Position and order
-      check(h.raster == expected_raster, where, $sformatf("raster index %0d out of order", h.raster
-            ));
-      check(h.cx == expected_raster % cols && h.cy == expected_raster / cols, where, $sformatf(
-            "position (%0d,%0d) is not raster index %0d", h.cx, h.cy, expected_raster));
+      // Position and order, in the tile scan with picture positions
+      check(h.raster == cy * job.ctu_cols() + cx, where, $sformatf(
+            "raster index %0d, expected %0d", h.raster, cy * job.ctu_cols() + cx));
+      check(h.cx == cx && h.cy == cy, where, $sformatf(
+            "position (%0d,%0d) is not record %0d of the tile", h.cx, h.cy, expected_raster));
       check(h.tag == job.tag, where, $sformatf("tag %0d", h.tag));
-      check(h.last_col == (h.cx == cols - 1), where, $sformatf("last-of-row flag %0b", h.last_col));
+      check(h.last_col == (h.cx == job.tile_last()), where, $sformatf(
+            "last-of-row flag %0b", h.last_col));
       check(h.last_pic == (expected_raster == total - 1), where, $sformatf(
             "last-of-picture flag %0b", h.last_pic));
       check(h.num_refs == job.num_refs, where, $sformatf("number of references %0d", h.num_refs));
@@ -432,7 +435,8 @@ package tme_tb_check_pkg;
     // 16x16 result, the scaled temporal entry, zero. Left results that were refined do not
     // show their integer MV, so such units are skipped.
     function void check_mvps(tme_job job);
-      int unsigned cols = job.ctu_cols();
+      int unsigned cols = job.tile_count();
+      int unsigned tile_end = job.tile_first + cols;
       int unsigned quarter_pu[NumUnits];
       int unsigned shapes = TbCfg.Amp ? 13 : 5;
       quarter_pu[0] = 0;
@@ -456,8 +460,8 @@ package tme_tb_check_pkg;
             int unsigned qy = (u - 1) / 2;
             decode_mvp(job.records[r].beats[1+lane], u, seen_x, seen_y);
 
-            // Left
-            if (h.cx > 0 && r >= 1 && !job.records[r-1].header.marked) begin
+            // Left, inside the tile
+            if (h.cx > job.tile_first && r >= 1 && !job.records[r-1].header.marked) begin
               entry_fields_t e = decode_entry(
                   job.records[r-1].beats[3+lane*TbCfg.PusPerLane+quarter_pu[u]]
               );
@@ -467,13 +471,13 @@ package tme_tb_check_pkg;
               found = 1;
             end
 
-            // Above, from the bottom block row of the CTU row above
+            // Above, from the bottom block row of the CTU row above, inside the tile
             if (!found && h.cy > 0) begin
               int unsigned column;
-              if (u == 0) column = (h.cx + 1 < cols) ? 4 * h.cx + 4 : 4 * h.cx + 3;
+              if (u == 0) column = (h.cx + 1 < tile_end) ? 4 * h.cx + 4 : 4 * h.cx + 3;
               else column = 4 * h.cx + 2 * qx + 1;
               if (column < job.block_cols() && r >= cols) begin
-                tme_record above = job.records[(h.cy-1)*cols+column/4];
+                tme_record above = job.records[(h.cy-1)*cols+column/4-job.tile_first];
                 if (!above.header.marked) begin
                   entry_fields_t e = decode_entry(
                       above.beats[3+lane*TbCfg.PusPerLane+pu16_index(column%4, 3)]

@@ -23,6 +23,7 @@ package tme_tb_env_pkg;
     longint last_record_cycle;
     int unsigned drain_checks;
     logic [31:0] fme_staged;
+    logic [31:0] tile_staged;
 
     function new();
       dram = bench.dram;
@@ -54,6 +55,7 @@ package tme_tb_env_pkg;
       tme_model_apb_write(addr, data);
       if (slverr) tme_model_apb_refused();
       if (addr == RegFme && !slverr) fme_staged = data;
+      if (addr == RegJobTile && !slverr) tile_staged = data;
       if (slverr != expect_err) begin
         tb_fail($sformatf(
                 "APB write 0x%03h = 0x%08h: PSLVERR expected %0b seen %0b",
@@ -140,6 +142,7 @@ package tme_tb_env_pkg;
     // Reset of the block, the memory model and the sink together
     task reset_block(int unsigned cycles);
       fme_staged  = 0;
+      tile_staged = 0;
       bench.rst_n = 1'b0;
       repeat (cycles) @(bench.tick);
       bench.rst_n = 1'b1;
@@ -329,6 +332,8 @@ package tme_tb_env_pkg;
         if (job.clip < 0) job.clip = fme_staged[15:8];
       end
       if (job.fme_word() != fme_staged) apb_write(RegFme, job.fme_word());
+      // Likewise JOB_TILE, which jobs without a tile never write
+      if (job.tile_word() != tile_staged) apb_write(RegJobTile, job.tile_word());
       apb_write(RegPush, 1, expect_full);
       if (!expect_full) begin
         job.index = jobs.size();

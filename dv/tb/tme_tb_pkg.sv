@@ -108,6 +108,7 @@ package tme_tb_pkg;
   localparam int unsigned RegFoutStride = 'h07C;
   localparam int unsigned RegTscale = 'h080;
   localparam int unsigned RegFme = 'h084;
+  localparam int unsigned RegJobTile = 'h088;
   localparam int unsigned RegShadow = 'h0C0;
   localparam int unsigned RegLambda = 'h200;
   localparam int unsigned RegStep = 'h400;
@@ -403,6 +404,9 @@ package tme_tb_pkg;
     int unsigned fout_stride;
     int tscale[2];
     int unsigned tag;
+    // JOB_TILE fields; a count of 0 runs to the picture's last CTU column
+    int unsigned tile_first;
+    int unsigned tile_cols;
 
     // Set by the environment
     longint push_cycle;
@@ -427,8 +431,17 @@ package tme_tb_pkg;
       return (height + 63) / 64;
     endfunction
 
+    // CTU columns of the tile, and the CTUs of the job, which are those of its tile
+    function int unsigned tile_count();
+      return tile_cols != 0 ? tile_cols : ctu_cols() - tile_first;
+    endfunction
+
+    function int unsigned tile_last();
+      return tile_first + tile_count() - 1;
+    endfunction
+
     function int unsigned ctus();
-      return ctu_cols() * ctu_rows();
+      return tile_count() * ctu_rows();
     endfunction
 
     function int unsigned block_cols();
@@ -440,7 +453,11 @@ package tme_tb_pkg;
     endfunction
 
     function logic [31:0] size_word();
-      return {3'b000, 13'(height), 3'b000, 13'(width)};
+      return {3'b000, 13'(height), 2'b00, 14'(width)};
+    endfunction
+
+    function logic [31:0] tile_word();
+      return {8'h00, 8'(tile_cols), 9'h000, 7'(tile_first)};
     endfunction
 
     function logic [31:0] ctrl_word();
@@ -459,10 +476,13 @@ package tme_tb_pkg;
 
     function string describe();
       return $sformatf(
-          "tag %0d %0dx%0d%s refs %0d range %0dx%0d budget %0d program %0d%s%s%s%s",
+          "tag %0d %0dx%0d%s%s refs %0d range %0dx%0d budget %0d program %0d%s%s%s%s",
           tag,
           width,
           height,
+          tile_first != 0 || tile_cols != 0 ? $sformatf(
+              " tile %0d+%0d", tile_first, tile_count()
+          ) : "",
           bit10 ? " 10-bit" : "",
           num_refs,
           range_x,
