@@ -13,6 +13,7 @@ package tme_tests_pkg;
     `include "tme_tests_control.svh"
     `include "tme_tests_measure.svh"
     `include "tme_tests_cover.svh"
+    `include "tme_tests_tile_measure.svh"
 
     task run(string name);
       env_start(name);
@@ -59,6 +60,9 @@ package tme_tests_pkg;
         "top_cover_abort_stages": test_abort_stages();
         "top_cover_read_errors": test_read_error_streams();
         "top_cover_metric_sad": test_metric_sad();
+        "top_tile_throughput": test_tile_throughput();
+        "top_tile_latency": test_tile_latency();
+        "top_tile_reference_reads": test_tile_reference_reads();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
