@@ -180,16 +180,16 @@ package tme_tb_check_pkg;
       return errors;
     endfunction
 
-    // Written motion field against the model, byte by byte; an aborted job may leave
-    // any entry unwritten
-    function int compare_field(tme_job job, logic [7:0] fill);
+    // Written motion field against the model, byte by byte; bytes the job does not write keep
+    // their value from the push, and an aborted job may leave any entry unwritten
+    function int compare_field(tme_job job);
       int errors = 0;
       for (int unsigned by = 0; by < job.block_rows(); by++) begin
         for (int unsigned i = 0; i < job.fout_stride; i++) begin
           int unsigned addr = job.fout_base + by * job.fout_stride + i;
           int expected = tme_model_field_byte(addr);
           int unsigned seen = tb_mem_read8(addr);
-          int unsigned untouched = fill ^ addr[7:0];
+          int unsigned untouched = job.field_before[by*job.fout_stride+i];
           bit ok;
           if (expected < 0) ok = seen == untouched;
           else if (job.aborted) ok = seen == expected || seen == untouched;

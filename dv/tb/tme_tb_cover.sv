@@ -17,6 +17,7 @@ module tme_tb_cover
 );
 
   localparam int unsigned RegJobFme = 'h084;
+  localparam int unsigned RegJobTileWord = 'h088;
   localparam int unsigned BiFirstBeat = 3 + TbCfg.Lanes * TbCfg.PusPerLane;
 
   // With the port quiet, the search of a CTU ends within its budget plus the drain candidates
@@ -48,6 +49,13 @@ module tme_tb_cover
     ErrorField,
     ErrorWrite
   } error_e;
+
+  typedef enum int unsigned {
+    TileLeft,
+    TileMiddle,
+    TileRight,
+    TileOneColumn
+  } tile_e;
 
   typedef enum int unsigned {
     BusSplit4k,
@@ -110,6 +118,15 @@ module tme_tb_cover
     }
   endgroup
 
+  covergroup cg_tile with function sample (tile_e point);
+    coverpoint point {
+      bins left = {TileLeft};
+      bins middle = {TileMiddle};
+      bins right = {TileRight};
+      bins one_column = {TileOneColumn};
+    }
+  endgroup
+
   covergroup cg_bus with function sample (bus_e point);
     coverpoint point {
 `ifdef TME_BUILD_LARGE
@@ -149,6 +166,7 @@ module tme_tb_cover
   cg_corner corner_cg = new();
   cg_stop stop_cg = new();
   cg_error error_cg = new();
+  cg_tile tile_cg = new();
   cg_bus bus_cg = new();
   cg_abort abort_cg = new();
   cg_result result_cg = new();
@@ -173,6 +191,9 @@ module tme_tb_cover
     bit noise_ties;
     int unsigned records;
     bit strip_marked;
+    int unsigned tile_first;
+    int unsigned tile_cols;
+    int unsigned ctu_cols;
   } job_t;
 
   typedef struct {
@@ -245,7 +266,7 @@ module tme_tb_cover
     bit ref_trunc_flat;
     bit ref_flat;
     job.tag = ctrl[31:16];
-    job.width = size[12:0];
+    job.width = size[13:0];
     job.height = size[28:16];
     job.bit10 = ctrl[0];
     job.temporal = ctrl[3];
@@ -256,6 +277,10 @@ module tme_tb_cover
     job.src_stride = reg_value(RegSrcStride);
     job.qp_base = reg_value(RegQpBase);
     job.qp_stride = reg_value(RegQpStride);
+    job.ctu_cols = (job.width + 63) / 64;
+    job.tile_first = reg_value(RegJobTileWord) & 'h7F;
+    job.tile_cols = (reg_value(RegJobTileWord) >> 16) & 'hFF;
+    if (job.tile_cols == 0) job.tile_cols = job.ctu_cols - job.tile_first;
 
     // Program as it stands in the microcode store
     foreach (phases[i]) phases[i] = '0;
@@ -286,7 +311,7 @@ module tme_tb_cover
     int index = find_job(tag);
     if (rec_req_i.tvalid || beats.size() > 0) return AbortOutput;
     if (reads_open > 0 || axi_req_i.ar_valid) return AbortFetch;
-    if (index >= 0 && jobs[index].records == (jobs[index].width + 63) / 64 *
+    if (index >= 0 && jobs[index].records == jobs[index].tile_cols *
         ((jobs[index].height + 63) / 64)) begin
       return AbortOutput;
     end
@@ -301,7 +326,7 @@ module tme_tb_cover
   function automatic void apb_access();
     int unsigned addr = apb_req_i.paddr;
     if (apb_req_i.pwrite && !apb_rsp_i.pslverr) begin
-      if (addr >= RegJobSize && addr <= RegJobFme) staging[addr] = apb_req_i.pwdata;
+      if (addr >= RegJobSize && addr <= RegJobTileWord) staging[addr] = apb_req_i.pwdata;
       if (addr >= RegStep) step_words[addr] = apb_req_i.pwdata;
       if (addr == RegPush) jobs.push_back(pushed_job());
       if (addr == RegAbort) begin
@@ -335,6 +360,14 @@ module tme_tb_cover
     if (index < 0) return;
     job = jobs[index];
     jobs[index].records++;
+
+    // Tiles that leave part of the picture out, once per job
+    if (job.records == 0 && job.tile_cols < job.ctu_cols) begin
+      if (job.tile_first == 0) tile_cg.sample(TileLeft);
+      else if (job.tile_first + job.tile_cols == job.ctu_cols) tile_cg.sample(TileRight);
+      else tile_cg.sample(TileMiddle);
+      if (job.tile_cols == 1) tile_cg.sample(TileOneColumn);
+    end
     if (header.last_pic) jobs_ended++;
     result_cg.sample(job.bit10 ? ResultDepth10 : ResultDepth8);
     if (header.refine) result_cg.sample(job.metric == MetricSad ? ResultMetricSad : ResultMetricSatd);

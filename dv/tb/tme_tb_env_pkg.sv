@@ -301,10 +301,14 @@ package tme_tb_env_pkg;
     // Push the staging registers of a job
     task push_job(tme_job job, bit expect_full = 0);
       if (!expect_full && !job.expect_reject) begin
+        int unsigned first = job.field_shared ? 64 * job.tile_first : 0;
+        int unsigned last = job.field_shared ? 64 * (job.tile_last() + 1) : job.fout_stride;
+        job.field_before = new[job.block_rows() * job.fout_stride];
         for (int unsigned by = 0; by < job.block_rows(); by++) begin
           for (int unsigned i = 0; i < job.fout_stride; i++) begin
             int unsigned addr = job.fout_base + by * job.fout_stride + i;
-            tb_mem_write8(addr, field_fill ^ addr[7:0]);
+            if (i >= first && i < last) tb_mem_write8(addr, field_fill ^ addr[7:0]);
+            job.field_before[by*job.fout_stride+i] = tb_mem_read8(addr);
           end
         end
       end
@@ -418,7 +422,7 @@ package tme_tb_env_pkg;
       end
       job.model_records = records;
       void'(scoreboard.compare_records(job));
-      void'(scoreboard.compare_field(job, field_fill));
+      void'(scoreboard.compare_field(job));
       if (!job.aborted) begin
         scoreboard.check_field_against_records(job);
         scoreboard.check_mvps(job);

@@ -140,7 +140,7 @@ package tme_tb_pkg;
 `endif
 
   localparam int unsigned BusBytes = TbCfg.AxiDataBits / 8;
-  localparam int unsigned MemBytes = 32 * 1024 * 1024;
+  localparam int unsigned MemBytes = 64 * 1024 * 1024;
 
   // Seeded generator for bulk data, cheaper than randomize()
   class tme_rng;
@@ -407,6 +407,9 @@ package tme_tb_pkg;
     // JOB_TILE fields; a count of 0 runs to the picture's last CTU column
     int unsigned tile_first;
     int unsigned tile_cols;
+    // Field out shared with the jobs of other tiles: only the tile's blocks are filled before
+    // the push, and the rest must keep what the other jobs wrote
+    bit field_shared;
 
     // Set by the environment
     longint push_cycle;
@@ -418,6 +421,7 @@ package tme_tb_pkg;
     tme_record records[$];
     longint end_cycle;
     bit checked;
+    byte unsigned field_before[];
 
     function int unsigned bps();
       return bit10 ? 2 : 1;

@@ -659,7 +659,7 @@ task test_registers();
   logic [31:0] build;
   tme_job job;
   tme_program slow;
-  int unsigned staging[18] = '{
+  int unsigned staging[19] = '{
       RegJobSize,
       RegJobCtrl,
       RegJobRange,
@@ -677,7 +677,8 @@ task test_registers();
       RegFoutBase,
       RegFoutStride,
       RegTscale,
-      RegFme
+      RegFme,
+      RegJobTile
   };
   build = {
     8'(TbCfg.SadDim),
@@ -692,7 +693,7 @@ task test_registers();
   apb_read_check(RegId, IdValue);
   apb_read_check(RegBuild, build);
   foreach (staging[i]) apb_read_check(staging[i], 0);
-  for (int unsigned a = RegShadow; a <= RegShadow + 'h44; a += 4) apb_read_check(a, 0);
+  for (int unsigned a = RegShadow; a <= RegShadow + 'h48; a += 4) apb_read_check(a, 0);
   apb_read_check(RegDoneInfo, 0);
   apb_read_check(RegRejectInfo, 0);
   apb_read_check(RegAbortInfo, 0);
@@ -710,10 +711,14 @@ task test_registers();
   apb_read(12'h2D0, data, 1);
   apb_write(12'h104, 32'h1, 1);
   apb_write(12'h108, 32'h1, 1);
+  apb_write(12'h10C, 32'h1, 1);
+  apb_read(12'h10C, data, 1);
 
   // Staging registers read back with undefined bits zero
   apb_write(RegJobSize, 32'hFFFF_FFFF);
-  apb_read_check(RegJobSize, 32'h1FFF_1FFF);
+  apb_read_check(RegJobSize, 32'h1FFF_3FFF);
+  apb_write(RegJobTile, 32'hFFFF_FFFF);
+  apb_read_check(RegJobTile, 32'h00FF_007F);
   apb_write(RegJobRange, 32'hFFFF_FFFF);
   apb_read_check(RegJobRange, 32'h00FF_00FF);
   apb_write(RegJobBudget, 32'hFFFF_FFFF);

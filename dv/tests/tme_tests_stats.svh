@@ -170,7 +170,7 @@ endtask
 // Read-only statistics, the JOB_FME mask, and the addresses around them
 task stats_access_rules();
   int unsigned read_only[4] = '{RegCycles, RegBudgetInfo, RegErrAddr, RegErrInfo};
-  int unsigned unmapped[4] = '{'h038, 'h03C, 'h088, 'h108};
+  int unsigned unmapped[4] = '{'h038, 'h03C, 'h08C, 'h10C};
   logic [31:0] data;
   foreach (read_only[i]) begin
     apb_write(read_only[i], 32'hFFFF_FFFF, 1);
