@@ -14,6 +14,7 @@ package tme_tests_pkg;
     `include "tme_tests_measure.svh"
     `include "tme_tests_cover.svh"
     `include "tme_tests_tile_measure.svh"
+    `include "tme_tests_tile.svh"
 
     task run(string name);
       env_start(name);
@@ -63,6 +64,14 @@ package tme_tests_pkg;
         "top_tile_throughput": test_tile_throughput();
         "top_tile_latency": test_tile_latency();
         "top_tile_reference_reads": test_tile_reference_reads();
+        "top_tile_edges": test_tile_edges();
+        "top_tile_one_column": test_tile_one_column();
+        "top_tile_predictors": test_tile_predictors();
+        "top_tile_rows68": test_tile_rows68();
+        "top_tile_wide": test_tile_wide();
+        "top_tile_reject": test_tile_reject();
+        "top_tile_errors": test_tile_errors();
+        "top_tile_ring_wait": test_tile_ring_wait();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
