@@ -81,33 +81,38 @@ function int unsigned edge_hits(tme_job job);
 endfunction
 
 // Tiles at the left, middle and right of one picture and a one-column tile, with best MVs at
-// the range edges. The large build splits a 7680-wide picture into its two tiles of 60 columns.
+// the range edges
 task test_tile_edges();
   tme_job picture;
   tme_job tiles[$];
-  logic [31:0] data;
   bit large_build = TbCfg.Lanes == 2;
-  int unsigned width = large_build ? 7680 : 640;
   write_lambda_table();
   write_program(0, program_range_edges());
-  picture = new_job(width, 128);
+  picture = new_job(large_build ? 1280 : 640, 128);
   picture.refine = large_build || refine_jobs;
   picture.budget = EdgeBudget;
   fill_range_edges(picture);
   if (large_build) begin
-    tiles.push_back(tile_of(picture, 0, 60));
-    tiles.push_back(tile_of(picture, 60, 0));
-    tiles.push_back(tile_of(picture, 29, 3));
-    tiles.push_back(tile_of(picture, 59, 1));
+    tiles.push_back(tile_of(picture, 0, 6));
+    tiles.push_back(tile_of(picture, 6, 8));
+    tiles.push_back(tile_of(picture, 14, 0));
+    tiles.push_back(tile_of(picture, 9, 1));
   end else begin
     tiles.push_back(tile_of(picture, 0, 4));
     tiles.push_back(tile_of(picture, 4, 3));
     tiles.push_back(tile_of(picture, 7, 0));
     tiles.push_back(tile_of(picture, 5, 1));
   end
+  run_tiles(tiles, 1);
+endtask
+
+// Jobs on tiles of one picture, one after another, each with its range-edge hits reported; the
+// first one's shadow registers are read while it runs
+task run_tiles(tme_job tiles[$], bit read_shadow = 0);
+  logic [31:0] data;
   foreach (tiles[i]) begin
     push_job(tiles[i]);
-    if (i == 0) begin
+    if (i == 0 && read_shadow) begin
       do apb_read(RegStatus, data); while (!data[0]);
       apb_read_check(RegShadow + 'h48, tiles[i].tile_word());
       apb_read_check(RegShadow + 'h00, tiles[i].size_word());
@@ -229,10 +234,15 @@ task test_tile_rows68();
   end
 endtask
 
-// A picture wider than 4096: rejected for its size without a tile, searched with one
+// Pictures wider than 4096: rejected for their size without a tile, searched with one. Both
+// tiles of a 7680-wide picture see best MVs at the range edges next to their shared edge, and
+// the right tile of an 8192-wide picture reaches CTU column 127.
 task test_tile_wide();
   tme_job job;
-  setup_tables();
+  tme_job picture;
+  tme_job tiles[$];
+  write_lambda_table();
+  write_program(0, program_range_edges());
   job = new_job(MaxWidth, 64);
   job.expect_reject = 1;
   job.expect_reason = RejSize;
@@ -245,6 +255,15 @@ task test_tile_wide();
   push_job(job);
   finish_job(job);
 
+  picture = new_job(7680, 128);
+  picture.refine = 1;
+  picture.budget = EdgeBudget;
+  fill_range_edges(picture);
+  tiles.push_back(tile_of(picture, 0, 60));
+  tiles.push_back(tile_of(picture, 60, 0));
+  run_tiles(tiles);
+
+  write_program(0, program_small());
   job = new_job(MaxWidth, 64);
   job.tile_first = MaxTileCtuCols;
   fill_moving(job, 16);
