@@ -337,7 +337,11 @@ package tme_tb_env_pkg;
       end
       if (job.fme_word() != fme_staged) apb_write(RegFme, job.fme_word());
       // Likewise JOB_TILE, which jobs without a tile never write
-      if (job.tile_word() != tile_staged) apb_write(RegJobTile, job.tile_word());
+      if (job.tile_word() != tile_staged) begin
+        apb_write(RegJobTile, job.tile_word());
+        // A refused JOB_TILE would run the job on another tile, and nothing after it can pass
+        if (tile_staged != job.tile_word()) $fatal(1, "JOB_TILE write refused, test %s", test_name);
+      end
       apb_write(RegPush, 1, expect_full);
       if (!expect_full) begin
         job.index = jobs.size();
