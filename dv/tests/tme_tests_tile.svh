@@ -344,8 +344,21 @@ task test_tile_errors();
   lo = picture.fin_base + 9 * picture.fin_stride + 16 * 25;
   add_read_error(lo, lo + 1);
   job = tile_of(picture, 4, 4);
+  dram.error_log.delete();
   run_job(job);
   if (scoreboard.marked_records == 0) tb_fail("no CTU of the tile was marked");
+
+  // The statistics are those of the tile's CTUs
+  begin
+    logic [31:0] info;
+    apb_read(RegDoneInfo, info);
+    if (info != {16'(tme_model_marked_count()), 16'(job.tag)}) begin
+      tb_fail($sformatf("DONE_INFO 0x%08h, the model marks %0d CTUs of job %0d", info,
+                        tme_model_marked_count(), job.tag));
+    end
+  end
+  check_budget_info(job, "tiled job");
+  check_error_capture(job, "tiled job");
   dram.error_ranges.delete();
   tme_model_error_clear();
 
