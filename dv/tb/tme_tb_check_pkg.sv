@@ -474,10 +474,13 @@ package tme_tb_check_pkg;
             // Above, from the bottom block row of the CTU row above, inside the tile
             if (!found && h.cy > 0) begin
               int unsigned column;
+              int above_index;
               if (u == 0) column = (h.cx + 1 < tile_end) ? 4 * h.cx + 4 : 4 * h.cx + 3;
               else column = 4 * h.cx + 2 * qx + 1;
-              if (column < job.block_cols() && r >= cols) begin
-                tme_record above = job.records[(h.cy-1)*cols+column/4-job.tile_first];
+              above_index = int'((h.cy - 1) * cols + column / 4) - int'(job.tile_first);
+              if (column < job.block_cols() && r >= cols && above_index >= 0 &&
+                  above_index < job.records.size()) begin
+                tme_record above = job.records[above_index];
                 if (!above.header.marked) begin
                   entry_fields_t e = decode_entry(
                       above.beats[3+lane*TbCfg.PusPerLane+pu16_index(column%4, 3)]
