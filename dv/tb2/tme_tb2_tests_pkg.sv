@@ -1,0 +1,364 @@
+// Tests of tme_tile2, one task each
+package tme_tb2_tests_pkg;
+  import tme_pkg::*;
+  import tme_tb_pkg::*;
+  import tme_tb_check_pkg::*;
+  import tme_tb_env_pkg::*;
+  import tme_tb2_env_pkg::*;
+
+  class tme_tile2_tests extends tme_tile2_env;
+
+    task run(string name);
+      env_start(name);
+      case (name)
+        "tile2_split": test_split();
+        "tile2_frames": test_frames();
+        "tile2_move_split": test_move_split();
+        "tile2_error_abort": test_error_abort();
+        "tile2_apb": begin
+          test_apb();
+          test_irq();
+        end
+        default: tb_fail($sformatf("unknown test %s", name));
+      endcase
+      env_finish();
+    endtask
+
+    // Programs
+    function tme_program program_small();
+      return pictures.program_small();
+    endfunction
+
+    function tme_program program_temporal();
+      tme_program steps;
+      steps.push_back(step(SrcTemporal, 2, 6, 4, 0));
+      steps.push_back(step(SrcMvp, 2, 4, 4, 0));
+      steps.push_back(step(SrcPrior, 1, 2, 2, 0, 0, 0, 1));
+      return steps;
+    endfunction
+
+    // Second reference made from the first by a global shift, on every job of the frame
+    function void add_second_reference(tme_frame frame, int unsigned max_shift = 6);
+      tme_job job = frame.jobs[0];
+      int dx[];
+      int dy[];
+      int shift_x = rng.range(-int'(max_shift), int'(max_shift));
+      int shift_y = rng.range(-int'(max_shift), int'(max_shift));
+      int scale = rng.range(-512, 512);
+      int unsigned base = layout.alloc($sformatf("reference L1 %0d", job.tag),
+                                       job.height * job.ref_stride[1]);
+      dx = new[job.block_cols() * job.block_rows()];
+      dy = new[job.block_cols() * job.block_rows()];
+      foreach (dx[i]) begin
+        dx[i] = shift_x;
+        dy[i] = shift_y;
+      end
+      content.fill_moved(base, job.ref_stride[1], job.ref_base[0], job.ref_stride[0], job.bps(),
+                         job.width, job.height, dx, dy, 1);
+      foreach (frame.jobs[e]) begin
+        frame.jobs[e].num_refs = 2;
+        frame.jobs[e].ref_base[1] = base;
+        frame.jobs[e].tscale[1] = scale;
+      end
+    endfunction
+
+    function tme_frame moving_frame(int unsigned width, int unsigned height, int unsigned split,
+                                    bit bit10 = 0, int unsigned max_mv = 12);
+      tme_frame frame = new_frame(width, height, split, bit10);
+      pictures.fill_moving(frame.jobs[0], max_mv, 2);
+      clear_field(frame);
+      return frame;
+    endfunction
+
+    task run_frame(tme_frame frame);
+      push_frame(frame);
+      finish_frame(frame);
+    endtask
+
+    // Both engines on the two tiles of one picture: a picture wider than one engine may take,
+    // then two CTU rows of a narrow one at 10 bits with two references and refinement, split
+    // off centre
+    task test_split();
+      tme_frame frame;
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e, 64);
+      frame = moving_frame(4608, 64, 40, 0, 16);
+      run_frame(frame);
+
+      frame = moving_frame(640, 128, 3, 1, 12);
+      add_second_reference(frame);
+      foreach (frame.jobs[e]) frame.jobs[e].refine = 1;
+      run_frame(frame);
+    endtask
+
+    // Three frames with one split, each taking the previous frame's field, pushed at once, so
+    // that an engine may run ahead of the other by a frame. Engine 1's sink holds back, which
+    // the drain bound does not cover.
+    task test_frames();
+      tme_frame frames[3];
+      setup_tables(program_temporal());
+      dram_plain(0, 40);
+      dram_plain(1, 24);
+      engines[1].sink.ready_pct = 60;
+      foreach (frames[f]) begin
+        frames[f] = moving_frame(640, 128, 6, 0, 10);
+        if (f > 0) take_field(frames[f], frames[f-1]);
+      end
+      foreach (frames[f]) push_frame(frames[f]);
+      foreach (frames[f]) finish_frame(frames[f]);
+      engines[1].sink.ready_pct = 100;
+    endtask
+
+    // The split moves twice, each time after both engines reported the earlier frame done, and
+    // each frame takes the previous frame's field
+    task test_move_split();
+      tme_frame frames[3];
+      int unsigned splits[3] = '{4, 7, 2};
+      setup_tables(program_temporal());
+      foreach (engines[e]) dram_plain(e, 48);
+      foreach (frames[f]) begin
+        frames[f] = moving_frame(640, 128, splits[f], 0, 10);
+        if (f > 0) take_field(frames[f], frames[f-1]);
+        run_frame(frames[f]);
+      end
+    endtask
+
+    // A read error in engine 0's memory, then an abort of engine 1, while the other engine
+    // runs on and finishes exactly as the model says
+    task test_error_abort();
+      tme_frame frame;
+      tme_job job;
+      int unsigned lo;
+      int unsigned marked[Engines];
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e, 32);
+
+      // One bad row of L0 strip 1, which only engine 0 reads
+      frame = moving_frame(640, 128, 5);
+      job = frame.jobs[0];
+      lo = job.ref_base[0] + 100 * job.ref_stride[0] + 64 * job.bps();
+      engines[0].dram.error_ranges.push_back('{lo, lo + 64 * job.bps(), AxiRespSlverr});
+      run_frame(frame);
+      foreach (frame.jobs[e]) begin
+        marked[e] = 0;
+        foreach (frame.jobs[e].records[r]) marked[e] += frame.jobs[e].records[r].header.marked;
+      end
+      $display("read error in engine 0: %0d and %0d CTUs marked", marked[0], marked[1]);
+      if (marked[0] == 0) tb_fail("the read error of engine 0 marked none of its CTUs");
+      if (marked[1] != 0) tb_fail("the read error of engine 0 marked CTUs of engine 1");
+      engines[0].dram.error_ranges.delete();
+
+      // Engine 1 is aborted in mid-picture
+      dram_plain(1, 150);
+      frame = moving_frame(640, 128, 5);
+      push_frame(frame);
+      while (frame.jobs[1].records.size() < 2) @(bench.tick);
+      abort_write(1, frame.jobs[1].tag);
+      frame.jobs[1].aborted = 1;
+      wait_abort_done(1, frame.jobs[1].tag, 1);
+      finish_frame(frame);
+      $display("engine 1 aborted after %0d of %0d records, engine 0 sent %0d of %0d",
+               frame.jobs[1].records.size(), frame.jobs[1].ctus(), frame.jobs[0].records.size(),
+               frame.jobs[0].ctus());
+      if (frame.jobs[1].records.size() == frame.jobs[1].ctus()) tb_fail("the abort stopped no record");
+
+      // Both whole again
+      dram_plain(1, 32);
+      run_frame(moving_frame(640, 128, 5));
+    endtask
+
+    task abort_write(int unsigned engine, int unsigned tag, bit expect_err = 0);
+      apb_write(engine, RegAbort, tag, expect_err);
+    endtask
+
+    task wait_abort_done(int unsigned engine, int unsigned tag, bit stopped);
+      logic [31:0] status;
+      logic [31:0] info;
+      do begin
+        repeat (10) @(bench.tick);
+        apb_read(engine, RegIntStatus, status);
+      end while (!status[IntAbortDone]);
+      apb_read(engine, RegAbortInfo, info);
+      if (info[15:0] != tag || info[16] != stopped) begin
+        tb_fail($sformatf(
+                "%s ABORT_INFO 0x%08h, expected tag %0d stopped %0b",
+                engines[engine].name,
+                info,
+                tag,
+                stopped
+                ));
+      end
+      apb_write(engine, RegIntStatus, 1 << IntAbortDone);
+    endtask
+
+    // Both windows: the first access after reset, identity, staging registers that reach only
+    // their engine, read-only and unmapped addresses, and tables that only the busy engine
+    // refuses
+    task test_apb();
+      logic [31:0] data;
+      logic [31:0] build;
+      bit slverr;
+      tme_frame frame;
+      build = {
+        8'(TbCfg.SadDim),
+        8'(TbCfg.RangeY),
+        8'(TbCfg.RangeX),
+        3'b000,
+        TbCfg.SampleBits == 10,
+        TbCfg.Bi,
+        TbCfg.Amp,
+        2'(TbCfg.Lanes)
+      };
+
+      // First cycle after reset, a read and a write in each window
+      for (int n = 0; n < 4; n++) begin
+        int unsigned engine = n % 2;
+        bench.rst_n = 1'b0;
+        foreach (engines[e]) engines[e].forget_registers();
+        repeat (3) @(bench.tick);
+        bench.rst_n = 1'b1;
+        if (n < 2) begin
+          apb_access(engine, 0, RegId, '0, data, slverr);
+          if (data != IdValue || slverr) begin
+            tb_fail($sformatf(
+                    "%s: first read after reset gave 0x%08h, PSLVERR %0b",
+                    engines[engine].name,
+                    data,
+                    slverr
+                    ));
+          end
+        end else begin
+          apb_write(engine, RegJobBudget, 32'h1234 + n);
+          apb_read_check(engine, RegJobBudget, 32'h1234 + n);
+          apb_read_check(1 - engine, RegJobBudget, 0);
+        end
+      end
+
+      // Identity and reset values in both windows
+      foreach (engines[e]) begin
+        apb_read_check(e, RegId, IdValue);
+        apb_read_check(e, RegBuild, build);
+        apb_read_check(e, RegStatus, 0);
+        apb_read_check(e, RegJobTile, 0);
+        apb_read_check(e, RegShadow + RegJobTile - RegJobSize, 0);
+      end
+
+      // A staging write reaches only its engine
+      apb_write(0, RegJobBudget, 32'h0001_1111);
+      apb_write(1, RegJobBudget, 32'h0002_2222);
+      apb_read_check(0, RegJobBudget, 32'h0001_1111);
+      apb_read_check(1, RegJobBudget, 32'h0002_2222);
+      apb_write(1, RegJobTile, 32'hFFFF_FFFF);
+      apb_read_check(1, RegJobTile, 32'h00FF_007F);
+      apb_read_check(0, RegJobTile, 0);
+      apb_write(0, RegJobTile, 32'h0012_0034);
+      apb_read_check(0, RegJobTile, 32'h0012_0034);
+      apb_read_check(1, RegJobTile, 32'h00FF_007F);
+      apb_write(0, RegIntEnable, 32'h7F);
+      apb_read_check(1, RegIntEnable, 0);
+      apb_write(0, RegIntEnable, 0);
+
+      // Read-only, write-only and unmapped addresses, in both windows
+      foreach (engines[e]) begin
+        apb_write(e, RegId, 32'h0, 1);
+        apb_write(e, RegStatus, 32'h0, 1);
+        apb_write(e, RegShadow, 32'h1, 1);
+        apb_write(e, RegShadow + RegJobTile - RegJobSize, 32'h1, 1);
+        apb_read_check(e, RegId, IdValue);
+        apb_read_check(e, RegPush, 0);
+        apb_read_check(e, RegAbort, 0);
+        apb_write(e, 'h038, 32'h1, 1);
+        apb_read(e, 'h038, data, 1);
+        if (data != 0) tb_fail($sformatf("%s: unmapped read gave 0x%08h", engines[e].name, data));
+        apb_write(e, 'h08C, 32'h1, 1);
+        apb_read(e, 'h08C, data, 1);
+        apb_read(e, 'h10C, data, 1);
+        apb_read(e, 'h2D0, data, 1);
+      end
+      apb_read_check(0, RegJobBudget, 32'h0001_1111);
+      apb_read_check(1, RegJobBudget, 32'h0002_2222);
+
+      // A push starts only its engine, and only the busy engine refuses a table write
+      reset_block(4);
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e, 150);
+      frame = moving_frame(512, 128, 3);
+      push_job(1, frame.jobs[1]);
+      do apb_read(1, RegStatus, data); while (!data[0]);
+      apb_read_check(1, RegStatus, {16'(frame.jobs[1].tag), 16'h0001}, 32'hFFFF_0001);
+      apb_read_check(0, RegStatus, 0);
+      apb_read_check(1, RegShadow + RegJobTile - RegJobSize, frame.jobs[1].tile_word());
+      apb_read_check(0, RegShadow + RegJobTile - RegJobSize, 0);
+      apb_write(1, RegLambda + 4 * 30, 32'h77, 1);
+      apb_write(0, RegLambda + 4 * 30, default_lambda(30));
+      if (engines[0].sink.records_received != 0) tb_fail("engine 0 sent a record of engine 1's job");
+      finish_job(1, frame.jobs[1], frame);
+      if (engines[0].sink.records_received != 0) tb_fail("engine 0 sent a record of engine 1's job");
+      push_job(0, frame.jobs[0]);
+      do apb_read(0, RegStatus, data); while (!data[0]);
+      apb_read_check(1, RegStatus, 0);
+      apb_write(1, RegLambda + 4 * 30, default_lambda(30));
+      finish_job(0, frame.jobs[0], frame);
+      check_frame_field(frame);
+    endtask
+
+    // The interrupt is the level OR of both engines' interrupts, and each engine's status is
+    // cleared in its own window
+    task test_irq();
+      tme_frame frame;
+      reset_block(4);
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e, 32);
+      foreach (engines[e]) apb_write(e, RegIntEnable, 1 << IntDone);
+      frame = moving_frame(256, 64, 2);
+
+      // Engine 0 alone
+      push_job(0, frame.jobs[0]);
+      finish_job(0, frame.jobs[0], frame);
+      check_irq(1, "engine 0's job done");
+      apb_read_check(0, RegIntStatus, 1 << IntDone, 1 << IntDone);
+      apb_read_check(1, RegIntStatus, 0);
+      repeat (100) @(bench.tick);
+      check_irq(1, "100 cycles after engine 0's job done");
+
+      // Engine 1 too, then each cleared in its own window
+      push_job(1, frame.jobs[1]);
+      finish_job(1, frame.jobs[1], frame);
+      check_frame_field(frame);
+      apb_read_check(1, RegIntStatus, 1 << IntDone, 1 << IntDone);
+      apb_write(0, RegIntStatus, 1 << IntDone);
+      apb_read_check(0, RegIntStatus, 0);
+      check_irq(1, "engine 0 cleared, engine 1's job done");
+      apb_write(1, RegIntStatus, 1 << IntDone);
+      check_irq(0, "both cleared");
+
+      // Engine 1's abort-done, masked and unmasked in its own window
+      abort_write(1, 77);
+      repeat (10) @(bench.tick);
+      check_irq(0, "abort-done of engine 1 not enabled");
+      apb_write(1, RegIntEnable, 1 << IntAbortDone);
+      check_irq(1, "abort-done of engine 1 enabled");
+      apb_write(0, RegIntEnable, 0);
+      check_irq(1, "engine 0's interrupts disabled, engine 1's abort-done enabled");
+      apb_write(1, RegIntStatus, 1 << IntAbortDone);
+      check_irq(0, "abort-done of engine 1 cleared");
+
+      // Engine 0's abort-done with engine 1's enabled but clear
+      apb_write(0, RegIntEnable, 1 << IntAbortDone);
+      abort_write(0, 78);
+      repeat (10) @(bench.tick);
+      check_irq(1, "abort-done of engine 0");
+      apb_read_check(1, RegIntStatus, 0);
+      apb_write(0, RegIntStatus, 1 << IntAbortDone);
+      check_irq(0, "abort-done of engine 0 cleared");
+    endtask
+
+    // irq_o a few cycles after the last register access, once it has settled
+    task check_irq(bit expected, string when);
+      repeat (3) @(bench.tick);
+      if (bench.irq != expected) tb_fail($sformatf("irq_o %0b, expected %0b: %s", bench.irq,
+                                                   expected, when));
+    endtask
+  endclass
+
+endpackage
