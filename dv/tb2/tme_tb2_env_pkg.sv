@@ -399,7 +399,8 @@ package tme_tb2_env_pkg;
       foreach (frame.jobs[e]) push_job(e, frame.jobs[e]);
     endtask
 
-    // A job is done once its engine's DONE_INFO names it or a job pushed after it
+    // A job is done once its engine's DONE_INFO names it or a job pushed after it. A job that
+    // the engine rejected instead ends the wait at once, rather than at the watchdog.
     task wait_done(int unsigned engine, tme_job job);
       tme_engine target = engines[engine];
       forever begin
@@ -413,6 +414,12 @@ package tme_tb2_env_pkg;
           end
         end
         if (latest >= int'(job.index)) break;
+        apb_read(engine, RegRejectInfo, info);
+        if (info[15:0] == job.tag) begin
+          tb_fail($sformatf("%s rejected job %0d with reason %0d", target.name, job.tag,
+                            info[19:16]));
+          break;
+        end
         repeat (200) @(bench.tick);
       end
     endtask
@@ -498,6 +505,7 @@ package tme_tb2_env_pkg;
     function void check_frame_field(tme_frame frame);
       tme_job job = frame.jobs[0];
       int errors = 0;
+      int unsigned both = 0;
       int unsigned written[Engines];
       for (int unsigned by = 0; by < job.block_rows(); by++) begin
         for (int unsigned i = 0; i < job.fout_stride; i++) begin
@@ -508,7 +516,7 @@ package tme_tb2_env_pkg;
           bit ok;
           foreach (frame.jobs[e]) begin
             if (frame.field_model[e].exists(addr)) begin
-              if (writer >= 0) begin
+              if (writer >= 0 && both++ == 0) begin
                 tb_fail($sformatf(
                         "field byte 0x%08h is written by the models of both tiles", addr));
               end
@@ -544,8 +552,8 @@ package tme_tb2_env_pkg;
           end
         end
       end
-      $display("field of jobs %0d and %0d: %0d and %0d bytes written by the tiles, %0d wrong",
-               frame.jobs[0].tag, frame.jobs[1].tag, written[0], written[1], errors);
+      $display("field of jobs %0d and %0d: %0d and %0d bytes written by the tiles, %0d by both, %0d wrong",
+               frame.jobs[0].tag, frame.jobs[1].tag, written[0], written[1], both, errors);
       void'(layout.check_guards());
     endfunction
 
