@@ -60,7 +60,7 @@ task test_tile_throughput();
   job = new_job(7680, 128, 0, TbCfg.SampleBits == 10);
   job.budget = (1 << BudgetBits) - 1;
   fill_moving(job, 16, 2);
-  watchdog_limit = 80_000_000;
+  if (!$test$plusargs("max_cycles")) watchdog_limit = 4_000_000;
   measure_tiles(refine_jobs ? "tile throughput with refinement" : "tile throughput", job,
                 TbCfg.Lanes == 2 ? 3100 : 12500);
 endtask
@@ -80,7 +80,7 @@ task test_tile_latency();
   fill_moving(job, 16, 2);
   if (TbCfg.Lanes == 2) add_second_reference(job);
   job.bi = TbCfg.Bi;
-  watchdog_limit = 80_000_000;
+  if (!$test$plusargs("max_cycles")) watchdog_limit = 4_000_000;
   measure_tiles($sformatf("tile latency %0d, %0d references%s", latency, job.num_refs,
                           job.bi ? " with bi-prediction" : ""), job,
                 TbCfg.Lanes == 2 ? 3137 : 12549);
