@@ -129,6 +129,12 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
      - out
      - No burst outstanding and nothing waiting
 
+tme_rd knows nothing of CTUs or tiles. Every request arrives as a 32-bit byte
+address from tme_win, which decides which source rows, QP bytes, field-in
+entries and strips a tile job reads. A row of a picture 8192 samples wide at
+10 bits spans 16 KB, so its requests differ from those of a narrower picture
+only in their addresses, and the 4 KB split treats them alike.
+
 tme_win
 -------
 
@@ -349,11 +355,31 @@ cycles against the budget, and drains.
        tme_mvp fills QP, lambda and MVPs), after the last candidate has left
        the SAD pipeline and been tracked
 
+The sequencer takes the token's picture position as it comes and copies it
+into every array command, so a tile job reaches tme_hv with columns up to 127
+and rows up to 67. Nothing else in it depends on the tile. Start points are
+built from the predictors that tme_mvp hands over, and tme_mvp is where a left
+CTU or line-buffer entry outside the tile is made unavailable. The clamp of a
+start point is to the job's search range, which does not change at a tile
+edge.
+
 tme_mvp
 -------
 
 One per lane. Line buffer of the lane, left results, MVP and predictors,
 lambda, the trackers of all PUs of the lane and the double-buffered results.
+
+The unit sees only the CTUs of the job's tile, in the tile scan, and every
+position at its ports is a picture position (the fetch token, the marks and
+``line_i.block_col``). The line buffer (256 entries) and the marked flags of
+two CTU rows (64 each) are indexed from the tile's first CTU column F, so we
+subtract 4F from a block column and F from a CTU column on the way in. A tile
+of up to 64 columns can therefore lie anywhere in a picture of 128. The left
+CTU of column F is never a predictor, the D unit reads block column 4cx+3
+instead of 4cx+4 at the tile's last column L, and the wait for the row above
+counts the tile's CTUs, ``tile_cols`` per row. The start and line counts are
+13 bits wide, enough for a tile of 64 x 68 CTUs. With the whole-picture tile
+(F = 0) all of this reduces to the earlier rules, cycle for cycle.
 
 The trackers are kept in flops. Every candidate reads, compares and rewrites
 the trackers of all PUs of its unit in the cycle it is costed: 41 trackers of
@@ -450,6 +476,19 @@ record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
 one cycle after the last beat of a record or the last write response. Their
 sources include TREADY and the input valids, which would otherwise pass from
 an input port to an output port of the unit.
+
+The stage takes CTUs in the order tme_win issues them, which is the tile scan,
+and every position it handles is a picture position: the record's column, row
+and raster index, the field-out address and ``line_o.block_col`` (block column
+4cx + i of the picture). The token's ``last_col`` marks the tile's last column
+L and ``last_row`` the picture's last CTU row, so the record flags and the job
+end follow the tile's last CTU. The row address of the field and the raster
+base of a row step on at each ``last_col``. The CTU's room to the right and
+below and its number of field entries and block rows are worked out at full
+picture width, so the blocks at the right and bottom picture edges are
+written exactly as in a whole-picture job, and a tile writes only its own
+blocks. Assertions check that each token lies in the tile, follows the tile
+scan and carries the flags that match it.
 
 tme_fme
 -------
@@ -756,6 +795,20 @@ In the large build the period is longer than refinement alone, because the
 source of CTU n+1 can only be fetched once refinement of CTU n-1 has released
 its source buffer, and the search of CTU n+1 follows that fetch.
 
+Tiles and picture positions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Refinement does not know the tile. Its windows reach across a tile edge like
+any other column, and tme_win fetches the strips they need. The CTU's column
+and row are picture positions of 7 bits each, up to 127 and 67. The
+reference column of a read can then pass 8191 (8128 + 56 + 127 - 4 = 8307 for
+the last CTU of an 8192-wide picture), which a 14-bit signed port cannot
+carry. The loader presents such a read at column 8191 instead. No picture has
+a column past 8191, so tme_win returns the picture's last column for all 16
+samples of either read. The loader works out
+the column when it describes the region and registers it, so the presented
+read carries no adder. The cycles per CTU do not change.
+
 Ports
 ~~~~~
 
@@ -778,7 +831,8 @@ Ports
    * - ref_rd_en_o[S], ref_rd_gnt_i, ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
      - out, in, out, out, in
      - 16 reference samples from picture position (x, y), a cycle after the
-       grant. Positions outside the picture read the nearest edge sample.
+       grant, with x at most 8191. Positions outside the picture read the
+       nearest edge sample.
        After a request of either kind that is not granted, the loader makes
        no request in the next cycle
    * - ref_next_en_o[S], ref_next_x_o, ref_next_y_o
@@ -802,8 +856,8 @@ Ports
      - Final-prediction stream to tme_bi
    * - ctu_y_o, src_buffer_o
      - out
-     - CTU row of the refined CTU and its source buffer, which alternates per
-       CTU from the job start
+     - CTU row of the refined CTU (0 to 67) and its source buffer, which
+       alternates per CTU from the job start
    * - out_valid_o, out_ready_i, out_tok_o, out_info_o
      - out, in, out, out
      - Refined CTU to tme_out
@@ -846,6 +900,8 @@ CTU's last write, and tme_top joins it with the lanes' refined CTU in front of
 tme_out. A CTU takes 64 beats, far fewer cycles than its refinement, so the
 buffers stall the lanes only when the record sink is slow.
 
+tme_bi holds no CTU position and needs nothing for tiles.
+
 An abort clears the pipeline and the done tokens but keeps the buffers,
 because tme_out sends a record that it has begun to its end and reads its
 entries after the abort. A job start clears everything. A job without the
@@ -871,3 +927,53 @@ bi-prediction flag takes no beat.
    * - idle_o
      - out
      - Nothing in the pipeline, for the abort drain
+
+Tile build and tme_tile2
+------------------------
+
+The tile build (``TmeCfgTile``) is the large build with strip rings of 11
+full-precision and 8 H strips per lane, so that a tile row changes without a
+wait. Its wrapper ``tme_top_tile`` binds the configuration and the large
+build's bus types to tme_top exactly as ``tme_top_large`` does, and its file
+list ``rtl/tme_tile.f`` adds only the wrapper to the common list.
+
+tme_tile2 holds two tile-build engines (``g_engine[0].u_engine`` and
+``g_engine[1].u_engine``, each a ``tme_top_tile``) and the APB decode in front
+of them. Address bit 12 picks the engine, and PSEL is ANDed with it for each
+engine. The rest of the request, paddr[11:0] included, goes to both engines,
+so the engine that is not addressed sees PENABLE and the data but never PSEL.
+A flop takes bit 12 in every cycle in which PSEL is high, and the response
+multiplexer is steered by that flop rather than by PADDR. Because PADDR holds
+from the setup phase to the end of the access, the flop names the addressed
+engine in every access phase, and the block's APB outputs come from the
+engines' flops through one 2:1 multiplexer with no path from an APB input.
+The AXI masters and the record streams are the engines' own ports, and
+``irq_o`` is the OR of the two interrupt outputs. The engines share the clock
+and the reset and nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - apb_req_i, apb_rsp_o
+     - in, out
+     - APB4 slave, type parameters apb_req_t (``apb_tile2_req_t``, 13
+       address bits) and apb_rsp_t
+   * - axi_req_o[e], axi_rsp_i[e]
+     - out, in
+     - AXI4 master of engine e (``axi256_req_t``, ``axi256_rsp_t``)
+   * - rec_req_o[e], rec_rsp_i[e]
+     - out, in
+     - Record stream of engine e (``rec_req_t``, ``rec_rsp_t``)
+   * - irq_o
+     - out
+     - OR of both engines' interrupts
+
+The assertions at the end of tme_tile2 check that PSEL reaches at most one
+engine and always the addressed one, that the response of every access phase
+is the addressed engine's, the outer APB rules (PENABLE only with PSEL, a
+setup phase followed by its access, an access held until PREADY, the request
+stable from the setup phase to the end of the access), and that PREADY and
+``irq_o`` stay low in reset.
