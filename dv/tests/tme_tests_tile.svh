@@ -192,11 +192,13 @@ task test_tile_predictors();
     end
     fill_moving(frame[f], 20, 3);
     if (TbCfg.Lanes == 2) add_second_reference(frame[f], 8);
-    // The same split in both frames. The first frame's tiles write one field in turn, and the
-    // second frame's tiles are queued together, each with a field of its own.
+    // The same split in both frames, with a one-column tile inside the picture, where D has no
+    // left neighbour and its above entry stops at the tile's last column. The first frame's
+    // tiles write one field in turn, and the second frame's tiles are queued together, each
+    // with a field of its own.
     tiles[0] = tile_of(frame[f], 0, split);
-    tiles[1] = tile_of(frame[f], split, 4);
-    tiles[2] = tile_of(frame[f], split + 4, 0);
+    tiles[1] = tile_of(frame[f], split, 1);
+    tiles[2] = tile_of(frame[f], split + 1, 0);
     if (f == 0) begin
       foreach (tiles[i]) run_job(tiles[i]);
     end else begin
