@@ -76,8 +76,8 @@ package tme_tb2_tests_pkg;
     endtask
 
     // Both engines on the two tiles of one picture: a picture wider than one engine may take,
-    // then two CTU rows of a narrow one at 10 bits with two references and refinement, split
-    // off centre
+    // two CTU rows of a narrow one at 10 bits with two references and refinement, split off
+    // centre, and best MVs at the range edges on both sides of the split
     task test_split();
       tme_frame frame;
       setup_tables(program_small());
@@ -89,7 +89,76 @@ package tme_tb2_tests_pkg;
       add_second_reference(frame);
       foreach (frame.jobs[e]) frame.jobs[e].refine = 1;
       run_frame(frame);
+
+      setup_tables(program_temporal());
+      frame = range_edge_frame(640, 128, 5);
+      run_frame(frame);
+      check_range_edges(frame);
     endtask
+
+    // The frame must put refined 16x16 MVs within a sample of the range edge beside the split
+    function void check_range_edges(tme_frame frame);
+      int unsigned hits[Engines];
+      int limit = 4 * int'(TbCfg.RangeX);
+      foreach (frame.jobs[e]) begin
+        hits[e] = 0;
+        foreach (frame.jobs[e].records[r]) begin
+          header_t h = frame.jobs[e].records[r].header;
+          if (h.cx != (e == 0 ? frame.split - 1 : frame.split)) continue;
+          for (int unsigned b = 0; b < 16; b++) begin
+            entry_fields_t entry = decode_entry(
+                frame.jobs[e].records[r].beats[3+pu16_index(b%4, b/4)]
+            );
+            if (e == 0 ? entry.mv_x > limit - 8 : entry.mv_x < 4 - limit) hits[e]++;
+          end
+        end
+      end
+      $display("range edges: %0d and %0d 16x16 MVs within a sample of the edge beside the split",
+               hits[0], hits[1]);
+      if (hits[0] == 0 || hits[1] == 0) tb_fail("no best MV at the range edge beside the split");
+    endfunction
+
+    // The last CTU column left of the split moves by the right range edge and the first one
+    // right of it by the left edge, and the field in starts the search there, so refinement
+    // reads the strips beyond each tile edge
+    function tme_frame range_edge_frame(int unsigned width, int unsigned height,
+                                        int unsigned split);
+      tme_frame frame = new_frame(width, height, split);
+      tme_job job = frame.jobs[0];
+      int unsigned field_in;
+      int dx[];
+      int dy[];
+      dx = new[job.block_cols() * job.block_rows()];
+      dy = new[job.block_cols() * job.block_rows()];
+      foreach (dx[i]) begin
+        int unsigned column = (i % job.block_cols()) / 4;
+        dx[i] = column == split - 1 ? int'(TbCfg.RangeX) - 1 :
+            column == split ? -int'(TbCfg.RangeX) : rng.range(-8, 8);
+        dy[i] = rng.range(-4, 4);
+      end
+      content.fill_texture(job.ref_base[0], job.ref_stride[0], job.bps(), width, height);
+      content.fill_moved(job.src_base, job.src_stride, job.ref_base[0], job.ref_stride[0],
+                         job.bps(), width, height, dx, dy, 1);
+      content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 22, 30);
+      field_in = layout.alloc($sformatf("field in %0d", job.tag),
+                              job.block_rows() * job.fout_stride);
+      for (int unsigned by = 0; by < job.block_rows(); by++) begin
+        for (int unsigned bx = 0; bx < job.block_cols(); bx++) begin
+          int unsigned addr = field_in + by * job.fout_stride + 16 * bx;
+          int unsigned b = by * job.block_cols() + bx;
+          tb_mem_write64(addr, {32'h0, 16'(4 * dy[b]), 16'(4 * dx[b])});
+          tb_mem_write64(addr + 8, 64'h1);
+        end
+      end
+      foreach (frame.jobs[e]) begin
+        frame.jobs[e].temporal = 1;
+        frame.jobs[e].refine = 1;
+        frame.jobs[e].fin_base = field_in;
+        frame.jobs[e].fin_stride = job.fout_stride;
+      end
+      clear_field(frame);
+      return frame;
+    endfunction
 
     // Three frames with one split, each taking the previous frame's field, pushed at once, so
     // that an engine may run ahead of the other by a frame. Engine 1's sink holds back, which
