@@ -129,6 +129,12 @@ and 2 strips of L0 and L1, 3 motion field, using the stream index as ARID.
      - out
      - No burst outstanding and nothing waiting
 
+tme_rd knows nothing of CTUs or tiles. Every request arrives as a 32-bit byte
+address from tme_win, which decides which source rows, QP bytes, field-in
+entries and strips a tile job reads. A row of a picture 8192 samples wide at
+10 bits spans 16 KB, so its requests differ from those of a narrower picture
+only in their addresses, and the 4 KB split treats them alike.
+
 tme_win
 -------
 
@@ -267,6 +273,94 @@ is in.
      - out
      - No fetch in progress
 
+Tiles
+~~~~~
+
+tme_win walks only the CTUs of the job's tile, row by row from the tile's first
+column to its last (the tile scan), and every pointer, token, mark and beat
+carries picture coordinates of up to 128 CTU columns and 68 CTU rows. The
+release pointers follow the same scan, and the last CTU of a tile row frees
+the rest of its row from both rings. With the default tile the walk is the
+raster scan of the picture, and every request and cycle is as before.
+
+Windows do not stop at the tile edge, and samples are padded only at the
+picture's edges. A CTU at column c needs strips c - Side to c + Side for its
+search and c - Side - 1 to c + Side + 1 for refinement, where Side is
+RangeX / 64 (2 in the large and tile builds, 1 in the small one). Inside a
+tile row, CTU c fetches strip c + Side, and strip c + Side + 1 arrives with
+the next CTU. At a tile edge no CTU of the tile fetches the outer strips, so
+the fetch of a CTU is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - CTU of the tile row
+     - Large and tile builds
+     - Small build
+   * - First
+     - c - 3 to c + 2
+     - c - 2 to c + 1
+   * - Last
+     - c + 2 and c + 3
+     - c + 1 and c + 2
+   * - Only one (a tile of one column)
+     - c - 3 to c + 3
+     - c - 2 to c + 2
+   * - Any other
+     - c + 2
+     - c + 1
+
+Only strips inside the picture are fetched, and only strips outside the
+picture count as landed at once. With the default tile the first CTU of a row
+has no strips left of the picture and the last none right of it, so the rule
+gives the fetch of the picture scan. Strips c - Side - 1 of a first CTU and
+c + Side + 1 of a last CTU lie in no search window of the tile. They take a
+full-precision slot but no H slot, and their beats are not sent to tme_hv.
+
+A strip is fetched only when the next slot of the full-precision ring is free
+and, if it goes to the H ring, the next H slot too. A slot is freed only when
+no window of a CTU still in flight reaches it, so a fetch never writes a slot
+that the search or refinement still reads. At a tile-row change the last CTU
+(r, l) of the row keeps its refinement window until its record is sent, while
+the first CTU (r + 1, f) of the next row lands its strips, and the ring can be
+too small for both. The next row's first fetch then waits for the slots of
+(r, l), which is correct but adds that wait to the row change. For the two
+tiles of a 7680-wide picture (columns 0 to 59 and 60 to 119) the rings need:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Full-precision slots
+     - H slots
+   * - Left
+     - 7 of (r, 59) (56 to 62), 3 of (r + 1, 0) (0 to 2), 1 of (r + 1, 1) (3): 11
+     - 5 of (r, 59) (57 to 61), 3 of (r + 1, 0): 8
+   * - Right
+     - 4 of (r, 119) (116 to 119) and 115 of (r, 118) until its release, 6 of
+       (r + 1, 60) (57 to 62), then 63 for (r + 1, 61) once 115 is free: 11
+     - 3 of (r, 119) (117 to 119), 5 of (r + 1, 60) (58 to 62): 8
+
+The tile build (``TmeCfgTile``, 11 full-precision and 8 H slots per lane)
+therefore changes the tile rows of these tiles without a wait, and the large
+build (8 and 6) waits at each of them. The small build (6 and 4) needs 8 and 5
+at the same tiles and waits too. A tile with both edges inside the picture
+needs up to 7 + 6 + 1 = 14 full-precision and 5 + 5 = 10 H slots, so it waits
+in every build, as does a tile of one column unless the picture is narrow. At
+a row change at the picture edges the strips outside the picture take no slot,
+and the rings of every build are exactly full, as before.
+
+We check the rings with two assertions. tme_win_ring keeps what each slot
+holds and checks at every row written that the strip it replaces is outside
+the refinement window of every CTU from the oldest unreleased one
+(``window_done_i``) to the one last tokened. tme_hv does the same for the H
+and V slots against the search window of the CTU it searches.
+
+The strip and row positions are as wide as the picture allows, except the
+refinement request positions (``fme_*_x_i``, ``fme_*_y_i``), which stay 14
+bits signed as tme_fme drives them. In a picture wider than 8064 the reads of
+the last two CTU columns can start past column 8191 and do not fit that width.
+
 tme_hv
 ------
 
@@ -274,6 +368,13 @@ One per lane. Truncates and stores the source CTU (double buffer) and the H
 ring, transposes strips into the V ring, and runs the 32x32 reference pixel
 array from ``arr_cmd_t`` commands. In the small build an evaluated candidate
 keeps the command port busy for four cycles, one per 16x16 quadrant.
+
+A transposition turns the strips that tme_win fetched for the CTU into V
+columns: every strip of the search window inside the picture for the first
+CTU of a tile row (five in the large and tile builds, three in the small one,
+which the V ring holds), and strip c + Side for the others. Positions are in
+picture coordinates, and a window reaches up to sample 8191 + 191 at the right
+edge of an 8192-wide picture, so the array's coordinates are 15 bits signed.
 
 .. list-table::
    :header-rows: 1
@@ -349,11 +450,31 @@ cycles against the budget, and drains.
        tme_mvp fills QP, lambda and MVPs), after the last candidate has left
        the SAD pipeline and been tracked
 
+The sequencer takes the token's picture position as it comes and copies it
+into every array command, so a tile job reaches tme_hv with columns up to 127
+and rows up to 67. Nothing else in it depends on the tile. Start points are
+built from the predictors that tme_mvp hands over, and tme_mvp is where a left
+CTU or line-buffer entry outside the tile is made unavailable. The clamp of a
+start point is to the job's search range, which does not change at a tile
+edge.
+
 tme_mvp
 -------
 
 One per lane. Line buffer of the lane, left results, MVP and predictors,
 lambda, the trackers of all PUs of the lane and the double-buffered results.
+
+The unit sees only the CTUs of the job's tile, in the tile scan, and every
+position at its ports is a picture position (the fetch token, the marks and
+``line_i.block_col``). The line buffer (256 entries) and the marked flags of
+two CTU rows (64 each) are indexed from the tile's first CTU column F, so we
+subtract 4F from a block column and F from a CTU column on the way in. A tile
+of up to 64 columns can therefore lie anywhere in a picture of 128. The left
+CTU of column F is never a predictor, the D unit reads block column 4cx+3
+instead of 4cx+4 at the tile's last column L, and the wait for the row above
+counts the tile's CTUs, ``tile_cols`` per row. The start and line counts are
+13 bits wide, enough for a tile of 64 x 68 CTUs. With the whole-picture tile
+(F = 0) all of this reduces to the earlier rules, cycle for cycle.
 
 The trackers are kept in flops. Every candidate reads, compares and rewrites
 the trackers of all PUs of its unit in the cycle it is costed: 41 trackers of
@@ -450,6 +571,19 @@ record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
 one cycle after the last beat of a record or the last write response. Their
 sources include TREADY and the input valids, which would otherwise pass from
 an input port to an output port of the unit.
+
+The stage takes CTUs in the order tme_win issues them, which is the tile scan,
+and every position it handles is a picture position: the record's column, row
+and raster index, the field-out address and ``line_o.block_col`` (block column
+4cx + i of the picture). The token's ``last_col`` marks the tile's last column
+L and ``last_row`` the picture's last CTU row, so the record flags and the job
+end follow the tile's last CTU. The row address of the field and the raster
+base of a row step on at each ``last_col``. The CTU's room to the right and
+below and its number of field entries and block rows are worked out at full
+picture width, so the blocks at the right and bottom picture edges are
+written exactly as in a whole-picture job, and a tile writes only its own
+blocks. Assertions check that each token lies in the tile, follows the tile
+scan and carries the flags that match it.
 
 tme_fme
 -------
@@ -756,6 +890,20 @@ In the large build the period is longer than refinement alone, because the
 source of CTU n+1 can only be fetched once refinement of CTU n-1 has released
 its source buffer, and the search of CTU n+1 follows that fetch.
 
+Tiles and picture positions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Refinement does not know the tile. Its windows reach across a tile edge like
+any other column, and tme_win fetches the strips they need. The CTU's column
+and row are picture positions of 7 bits each, up to 127 and 67. The
+reference column of a read can then pass 8191 (8128 + 56 + 127 - 4 = 8307 for
+the last CTU of an 8192-wide picture), which a 14-bit signed port cannot
+carry. The loader presents such a read at column 8191 instead. No picture has
+a column past 8191, so tme_win returns the picture's last column for all 16
+samples of either read. The loader works out
+the column when it describes the region and registers it, so the presented
+read carries no adder. The cycles per CTU do not change.
+
 Ports
 ~~~~~
 
@@ -778,7 +926,8 @@ Ports
    * - ref_rd_en_o[S], ref_rd_gnt_i, ref_rd_x_o, ref_rd_y_o, ref_rd_data_i
      - out, in, out, out, in
      - 16 reference samples from picture position (x, y), a cycle after the
-       grant. Positions outside the picture read the nearest edge sample.
+       grant, with x at most 8191. Positions outside the picture read the
+       nearest edge sample.
        After a request of either kind that is not granted, the loader makes
        no request in the next cycle
    * - ref_next_en_o[S], ref_next_x_o, ref_next_y_o
@@ -802,8 +951,8 @@ Ports
      - Final-prediction stream to tme_bi
    * - ctu_y_o, src_buffer_o
      - out
-     - CTU row of the refined CTU and its source buffer, which alternates per
-       CTU from the job start
+     - CTU row of the refined CTU (0 to 67) and its source buffer, which
+       alternates per CTU from the job start
    * - out_valid_o, out_ready_i, out_tok_o, out_info_o
      - out, in, out, out
      - Refined CTU to tme_out
@@ -846,6 +995,8 @@ CTU's last write, and tme_top joins it with the lanes' refined CTU in front of
 tme_out. A CTU takes 64 beats, far fewer cycles than its refinement, so the
 buffers stall the lanes only when the record sink is slow.
 
+tme_bi holds no CTU position and needs nothing for tiles.
+
 An abort clears the pipeline and the done tokens but keeps the buffers,
 because tme_out sends a record that it has begun to its end and reads its
 entries after the abort. A job start clears everything. A job without the
@@ -871,3 +1022,53 @@ bi-prediction flag takes no beat.
    * - idle_o
      - out
      - Nothing in the pipeline, for the abort drain
+
+Tile build and tme_tile2
+------------------------
+
+The tile build (``TmeCfgTile``) is the large build with strip rings of 11
+full-precision and 8 H strips per lane, so that a tile row changes without a
+wait. Its wrapper ``tme_top_tile`` binds the configuration and the large
+build's bus types to tme_top exactly as ``tme_top_large`` does, and its file
+list ``rtl/tme_tile.f`` adds only the wrapper to the common list.
+
+tme_tile2 holds two tile-build engines (``g_engine[0].u_engine`` and
+``g_engine[1].u_engine``, each a ``tme_top_tile``) and the APB decode in front
+of them. Address bit 12 picks the engine, and PSEL is ANDed with it for each
+engine. The rest of the request, paddr[11:0] included, goes to both engines,
+so the engine that is not addressed sees PENABLE and the data but never PSEL.
+A flop takes bit 12 in every cycle in which PSEL is high, and the response
+multiplexer is steered by that flop rather than by PADDR. Because PADDR holds
+from the setup phase to the end of the access, the flop names the addressed
+engine in every access phase, and the block's APB outputs come from the
+engines' flops through one 2:1 multiplexer with no path from an APB input.
+The AXI masters and the record streams are the engines' own ports, and
+``irq_o`` is the OR of the two interrupt outputs. The engines share the clock
+and the reset and nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - apb_req_i, apb_rsp_o
+     - in, out
+     - APB4 slave, type parameters apb_req_t (``apb_tile2_req_t``, 13
+       address bits) and apb_rsp_t
+   * - axi_req_o[e], axi_rsp_i[e]
+     - out, in
+     - AXI4 master of engine e (``axi256_req_t``, ``axi256_rsp_t``)
+   * - rec_req_o[e], rec_rsp_i[e]
+     - out, in
+     - Record stream of engine e (``rec_req_t``, ``rec_rsp_t``)
+   * - irq_o
+     - out
+     - OR of both engines' interrupts
+
+The assertions at the end of tme_tile2 check that PSEL reaches at most one
+engine and always the addressed one, that the response of every access phase
+is the addressed engine's, the outer APB rules (PENABLE only with PSEL, a
+setup phase followed by its access, an access held until PREADY, the request
+stable from the setup phase to the end of the access), and that PREADY and
+``irq_o`` stay low in reset.

@@ -103,7 +103,7 @@ module tme_top
   ctu_token_t   [               Lanes-1:0]                                  fme_out_tok;
   search_info_t [               Lanes-1:0]                                  fme_out_info;
   logic         [               Lanes-1:0]                                  fme_idle;
-  logic         [               Lanes-1:0][            5:0]                 fme_ctu_y;
+  logic         [               Lanes-1:0][ CtuRowBits-1:0]                 fme_ctu_y;
   logic         [               Lanes-1:0]                                  fme_src_buffer;
   logic         [               Lanes-1:0][   FmeSlots-1:0]                 fme_next_en;
   logic signed  [               Lanes-1:0][   FmeSlots-1:0][13:0]           fme_next_x;
