@@ -198,9 +198,10 @@ package tme_tb2_env_pkg;
       foreach (engines[e]) begin
         foreach (engines[e].jobs[i]) begin
           if (!engines[e].jobs[i].checked) begin
-            tb_fail($sformatf(
-                    "%s job %0d was pushed but never checked", engines[e].name,
-                    engines[e].jobs[i].tag));
+            tb_fail(
+                $sformatf(
+                "%s job %0d was pushed but never checked", engines[e].name, engines[e].jobs[i].tag
+                ));
           end
         end
       end
@@ -301,7 +302,8 @@ package tme_tb2_env_pkg;
 
     // Tables, written to one engine or to both
     task write_lambda_table(int unsigned engine);
-      for (int unsigned q = 0; q < NumQp; q++) apb_write(engine, RegLambda + 4 * q, default_lambda(q));
+      for (int unsigned q = 0; q < NumQp; q++)
+        apb_write(engine, RegLambda + 4 * q, default_lambda(q));
     endtask
 
     task write_program(int unsigned engine, int unsigned index, tme_program steps,
@@ -325,7 +327,7 @@ package tme_tb2_env_pkg;
     function tme_frame new_frame(int unsigned width, int unsigned height, int unsigned split,
                                  bit bit10 = 0);
       tme_frame frame = new();
-      tme_job left = pictures.new_job(width, height, 0, bit10);
+      tme_job   left = pictures.new_job(width, height, 0, bit10);
       frame.split = split;
       for (int unsigned e = 0; e < Engines; e++) begin
         tme_job job = left;
@@ -355,8 +357,8 @@ package tme_tb2_env_pkg;
     // Temporal field of a frame from the field out of an earlier one
     function void take_field(tme_frame frame, tme_frame earlier);
       foreach (frame.jobs[e]) begin
-        frame.jobs[e].temporal = 1;
-        frame.jobs[e].fin_base = earlier.jobs[0].fout_base;
+        frame.jobs[e].temporal   = 1;
+        frame.jobs[e].fin_base   = earlier.jobs[0].fout_base;
         frame.jobs[e].fin_stride = earlier.jobs[0].fout_stride;
       end
     endfunction
@@ -416,8 +418,8 @@ package tme_tb2_env_pkg;
         if (latest >= int'(job.index)) break;
         apb_read(engine, RegRejectInfo, info);
         if (info[15:0] == job.tag) begin
-          tb_fail($sformatf("%s rejected job %0d with reason %0d", target.name, job.tag,
-                            info[19:16]));
+          tb_fail($sformatf("%s rejected job %0d with reason %0d", target.name, job.tag, info[19:16]
+                  ));
           break;
         end
         repeat (200) @(bench.tick);
@@ -447,7 +449,7 @@ package tme_tb2_env_pkg;
         tme_model_error_range(target.dram.timed_fired[i].lo, target.dram.timed_fired[i].hi);
       end
       target.dram.timed_fired.delete();
-      tables = target.job_tables[job.tag];
+      tables  = target.job_tables[job.tag];
       staging = target.job_staging[job.tag];
       foreach (tables[addr]) tme_model_apb_write(addr, tables[addr]);
       foreach (staging[addr]) tme_model_apb_write(addr, staging[addr]);
@@ -517,8 +519,8 @@ package tme_tb2_env_pkg;
           foreach (frame.jobs[e]) begin
             if (frame.field_model[e].exists(addr)) begin
               if (writer >= 0 && both++ == 0) begin
-                tb_fail($sformatf(
-                        "field byte 0x%08h is written by the models of both tiles", addr));
+                tb_fail($sformatf("field byte 0x%08h is written by the models of both tiles", addr
+                        ));
               end
               writer = e;
               written[e]++;
@@ -552,8 +554,9 @@ package tme_tb2_env_pkg;
           end
         end
       end
-      $display("field of jobs %0d and %0d: %0d and %0d bytes written by the tiles, %0d by both, %0d wrong",
-               frame.jobs[0].tag, frame.jobs[1].tag, written[0], written[1], both, errors);
+      $display(
+          "field of jobs %0d and %0d: %0d and %0d bytes written by the tiles, %0d by both, %0d wrong",
+          frame.jobs[0].tag, frame.jobs[1].tag, written[0], written[1], both, errors);
       void'(layout.check_guards());
     endfunction
 
@@ -565,9 +568,8 @@ package tme_tb2_env_pkg;
           if (target.jobs[i].expect_reject) wait_rejected(engine, target.jobs[i]);
           else if (!target.jobs[i].aborted) wait_done(engine, target.jobs[i]);
           repeat (4) @(bench.tick);
-          $display("%s job %0d done at cycle %0d: %s, %0d records", target.name,
-                   target.jobs[i].tag, bench.cycle, target.jobs[i].describe(),
-                   target.jobs[i].records.size());
+          $display("%s job %0d done at cycle %0d: %s, %0d records", target.name, target.jobs[i].tag,
+                   bench.cycle, target.jobs[i].describe(), target.jobs[i].records.size());
           model_check(engine, target.jobs[i], i == job.index ? frame : null);
         end
       end

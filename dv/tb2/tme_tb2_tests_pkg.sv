@@ -45,8 +45,9 @@ package tme_tb2_tests_pkg;
       int shift_x = rng.range(-int'(max_shift), int'(max_shift));
       int shift_y = rng.range(-int'(max_shift), int'(max_shift));
       int scale = rng.range(-512, 512);
-      int unsigned base = layout.alloc($sformatf("reference L1 %0d", job.tag),
-                                       job.height * job.ref_stride[1]);
+      int unsigned base = layout.alloc(
+          $sformatf("reference L1 %0d", job.tag), job.height * job.ref_stride[1]
+      );
       dx = new[job.block_cols() * job.block_rows()];
       dy = new[job.block_cols() * job.block_rows()];
       foreach (dx[i]) begin
@@ -140,8 +141,8 @@ package tme_tb2_tests_pkg;
       content.fill_moved(job.src_base, job.src_stride, job.ref_base[0], job.ref_stride[0],
                          job.bps(), width, height, dx, dy, 1);
       content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 22, 30);
-      field_in = layout.alloc($sformatf("field in %0d", job.tag),
-                              job.block_rows() * job.fout_stride);
+      field_in =
+          layout.alloc($sformatf("field in %0d", job.tag), job.block_rows() * job.fout_stride);
       for (int unsigned by = 0; by < job.block_rows(); by++) begin
         for (int unsigned bx = 0; bx < job.block_cols(); bx++) begin
           int unsigned addr = field_in + by * job.fout_stride + 16 * bx;
@@ -229,7 +230,8 @@ package tme_tb2_tests_pkg;
       $display("engine 1 aborted after %0d of %0d records, engine 0 sent %0d of %0d",
                frame.jobs[1].records.size(), frame.jobs[1].ctus(), frame.jobs[0].records.size(),
                frame.jobs[0].ctus());
-      if (frame.jobs[1].records.size() == frame.jobs[1].ctus()) tb_fail("the abort stopped no record");
+      if (frame.jobs[1].records.size() == frame.jobs[1].ctus())
+        tb_fail("the abort stopped no record");
 
       // Both whole again
       dram_plain(1, 32);
@@ -363,9 +365,11 @@ package tme_tb2_tests_pkg;
       apb_read_check(1, RegLambda + 4 * 30, default_lambda(30));
       apb_read_check(0, RegLambda + 4 * 30, 32'h99);
       apb_write(0, RegLambda + 4 * 30, default_lambda(30));
-      if (engines[0].sink.records_received != 0) tb_fail("engine 0 sent a record of engine 1's job");
+      if (engines[0].sink.records_received != 0)
+        tb_fail("engine 0 sent a record of engine 1's job");
       finish_job(1, frame.jobs[1], frame);
-      if (engines[0].sink.records_received != 0) tb_fail("engine 0 sent a record of engine 1's job");
+      if (engines[0].sink.records_received != 0)
+        tb_fail("engine 0 sent a record of engine 1's job");
       push_job(0, frame.jobs[0]);
       do apb_read(0, RegStatus, data); while (!data[0]);
       apb_read_check(1, RegStatus, 0);
@@ -428,8 +432,8 @@ package tme_tb2_tests_pkg;
     // irq_o a few cycles after the last register access, once it has settled
     task check_irq(bit expected, string when);
       repeat (3) @(bench.tick);
-      if (bench.irq != expected) tb_fail($sformatf("irq_o %0b, expected %0b: %s", bench.irq,
-                                                   expected, when));
+      if (bench.irq != expected)
+        tb_fail($sformatf("irq_o %0b, expected %0b: %s", bench.irq, expected, when));
     endtask
   endclass
 
