@@ -213,10 +213,15 @@ task test_tile_predictors();
   end
 endtask
 
-// A narrow picture of 68 CTU rows, as a one-column tile at the picture's right edge
+// A narrow picture of 68 CTU rows, as a one-column tile at the picture's right edge, after a
+// whole-picture job of the same height, which needs no tile
 task test_tile_rows68();
   tme_job job;
   setup_tables();
+  job = new_job(64, MaxHeight);
+  fill_moving(job, 6);
+  run_job(job);
+
   job = new_job(128, MaxHeight);
   job.tile_first = 1;
   job.temporal = 1;
