@@ -23,6 +23,7 @@ package tme_tb_env_pkg;
     longint last_record_cycle;
     int unsigned drain_checks;
     logic [31:0] fme_staged;
+    logic [31:0] tile_staged;
 
     function new();
       dram = bench.dram;
@@ -54,6 +55,7 @@ package tme_tb_env_pkg;
       tme_model_apb_write(addr, data);
       if (slverr) tme_model_apb_refused();
       if (addr == RegFme && !slverr) fme_staged = data;
+      if (addr == RegJobTile && !slverr) tile_staged = data;
       if (slverr != expect_err) begin
         tb_fail($sformatf(
                 "APB write 0x%03h = 0x%08h: PSLVERR expected %0b seen %0b",
@@ -140,6 +142,7 @@ package tme_tb_env_pkg;
     // Reset of the block, the memory model and the sink together
     task reset_block(int unsigned cycles);
       fme_staged  = 0;
+      tile_staged = 0;
       bench.rst_n = 1'b0;
       repeat (cycles) @(bench.tick);
       bench.rst_n = 1'b1;
@@ -298,10 +301,14 @@ package tme_tb_env_pkg;
     // Push the staging registers of a job
     task push_job(tme_job job, bit expect_full = 0);
       if (!expect_full && !job.expect_reject) begin
+        int unsigned first = job.field_shared ? 64 * job.tile_first : 0;
+        int unsigned last = job.field_shared ? 64 * (job.tile_last() + 1) : job.fout_stride;
+        job.field_before = new[job.block_rows() * job.fout_stride];
         for (int unsigned by = 0; by < job.block_rows(); by++) begin
           for (int unsigned i = 0; i < job.fout_stride; i++) begin
             int unsigned addr = job.fout_base + by * job.fout_stride + i;
-            tb_mem_write8(addr, field_fill ^ addr[7:0]);
+            if (i >= first && i < last) tb_mem_write8(addr, field_fill ^ addr[7:0]);
+            job.field_before[by*job.fout_stride+i] = tb_mem_read8(addr);
           end
         end
       end
@@ -329,6 +336,12 @@ package tme_tb_env_pkg;
         if (job.clip < 0) job.clip = fme_staged[15:8];
       end
       if (job.fme_word() != fme_staged) apb_write(RegFme, job.fme_word());
+      // Likewise JOB_TILE, which jobs without a tile never write
+      if (job.tile_word() != tile_staged) begin
+        apb_write(RegJobTile, job.tile_word());
+        // A refused JOB_TILE would run the job on another tile, and nothing after it can pass
+        if (tile_staged != job.tile_word()) $fatal(1, "JOB_TILE write refused, test %s", test_name);
+      end
       apb_write(RegPush, 1, expect_full);
       if (!expect_full) begin
         job.index = jobs.size();
@@ -413,7 +426,7 @@ package tme_tb_env_pkg;
       end
       job.model_records = records;
       void'(scoreboard.compare_records(job));
-      void'(scoreboard.compare_field(job, field_fill));
+      void'(scoreboard.compare_field(job));
       if (!job.aborted) begin
         scoreboard.check_field_against_records(job);
         scoreboard.check_mvps(job);
