@@ -47,6 +47,10 @@ dropped+=(bi_abort_large bi_abort_large_2 bi_large bi_large_2 winhv_large winhv_
   seq_large seq_large_2 top_measure_latency_large top_measure_latency_bi_large
   top_measure_throughput_large top_refine_throughput_large)
 
+# Coverage is counted in the small and large builds. The tile build differs from the large build
+# in its ring sizes alone, and tme_tile2 adds its APB decode, so their own lines are left out here
+# (see the known issues).
+#
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
 if [[ $1 == tests ]]; then
@@ -55,6 +59,7 @@ if [[ $1 == tests ]]; then
   grep -v -E '^[[:space:]]*(#|$)' "${TEST_LIST:-dv/tests.list}" |
     grep -E "^[[:space:]]*($names)[[:space:]]" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
+    awk '$2 == "small" || $2 == "large"' |
     awk '!($1 ~ /^formal_/ && $3 == "tb") {print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' |
     sort -k1,1n -k2,2n |
     cut -d' ' -f3-
