@@ -1212,9 +1212,9 @@ behaviour. It is meant for a picture split into two tiles, one per engine, for
 example 7680x4320 at 30 frames/s as two tiles of 60 CTU columns. Each engine
 has its own AXI4 master and record stream and is programmed through its own
 window of one APB slave, and every rule of this document applies to each
-engine on its own. The block has the parameter ``Cfg`` (``TmeCfgTile``) and
-the type parameters of tme_top, with an APB request of 13 address bits
-(``apb_tile2_req_t``).
+engine on its own. Its engines are ``tme_top_tile``, so the bus ports take
+the large build's types, and the block has two type parameters, ``apb_req_t``
+(``apb_tile2_req_t`` by default, with 13 address bits) and ``apb_rsp_t``.
 
 .. list-table:: tme_tile2 ports
    :header-rows: 1
