@@ -294,8 +294,10 @@ module tme_win_fetch
   ))
   else $error("tme_win_fetch: field request changed before it was taken");
 
+  // The CTU counters wrap after 128 CTUs of a job, so we check their difference
+  // modulo 128. The two source buffers keep it at two or less.
   a_field_behind_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fielded_q <= allocated_q)
-  else $error("tme_win_fetch: field walk ahead of the source");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 7'(allocated_q - fielded_q) <= 7'd2)
+  else $error("tme_win_fetch: field walk ahead of the source or over two CTUs behind it");
 
 endmodule

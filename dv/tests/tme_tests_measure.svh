@@ -23,9 +23,11 @@ task test_measure_throughput();
 endtask
 
 // Strip bytes per interior CTU, from the L0 read log: a row of CTUs is the run of strip
-// reads that starts at strip 0
+// reads that starts at strip 0. +width widens the picture, and at 1536 its 144 CTUs carry the
+// 7-bit CTU counters of the source and field walks past their wrap.
 task test_measure_reference_reads();
   tme_job job;
+  int unsigned width = 512;
   int unsigned strip_bytes;
   int unsigned first_strip = TbCfg.RangeX / 64;
   longint unsigned bytes[int][int];
@@ -38,7 +40,8 @@ task test_measure_reference_reads();
   setup_tables();
   write_program(0, program_two_step());
   dram_plain(64);
-  job = new_job(512, 384);
+  void'($value$plusargs("width=%d", width));
+  job = new_job(width, 384);
   fill_moving(job);
   strip_bytes = 64 * job.bps() * (2 * TbCfg.RangeY + 71);
   dram.clear_statistics();
