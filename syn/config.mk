@@ -98,6 +98,10 @@ endif
 ifeq ($(UNIT),tme_fme)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
+# Routes go up to M9. Every east-west wire crosses the column pairs, and up to M7 only M6 runs
+# that way above the macros. Its overflow made the detailed router take nets of 30 um around
+# detours of 300 um to 570 um, which left 2,029 slew violations after routing.
+export MAX_ROUTING_LAYER = M9
 # At 40% the router left 298 shorts on M6 in the channels between the column pairs
 export CORE_UTILIZATION = 35
 # Hold repair aims 10 ps past zero, because the routed wires of a layout with the current
