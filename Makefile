@@ -34,7 +34,8 @@ endef
 
 lint: $(addprefix lint-,$(BUILDS))
 elab: $(addprefix elab-,$(BUILDS))
-synth: $(addprefix synth-,$(BUILDS))
+# The tile build and tme_tile2 are not yet synthesized (see the known issues of the README)
+synth: synth-small synth-large
 
 lint-%:
 	@for item in $(call tops,$*) $(RAM_CHECKS); do \
