@@ -377,8 +377,9 @@ Review of the tile split
 
 Before the RTL of the tile split for 8K30 was written, one reviewer who had no
 part in the plan read the requirements and the whole plan with its tile-split
-section. The findings below held for that plan. None of the tests named here
-has been written or run yet.
+section. The findings below held for that plan. The tests named here run in
+make test, in the small and large builds (the large build's names end in
+``_large``), the tile build and tme_tile2.
 
 .. list-table:: Findings of the tile-split review
    :header-rows: 1
@@ -406,7 +407,7 @@ has been written or run yet.
        edges next to the tile edge), ``top_tile_one_column_large`` and
        ``top_tile_wide_large`` (both tiles of a 7680-wide picture of reduced
        height), bit-exact against the model with the drain-bound check on,
-       and ``tile2_split``. Planned.
+       and ``tile2_split``. Pass.
    * - T2
      - The rings hold a row change at a picture edge but not at a tile edge.
        In the left tile, refinement of (r, 59) holds strips 56 to 62 while
@@ -423,7 +424,7 @@ has been written or run yet.
        change, at rising read latency), and ``tile2_split`` and
        ``tile2_frames`` in the tile build, bit-exact against the model, with
        the assertion in tme_win and tme_hv that no slot is written while a
-       reader holds it. Planned.
+       reader holds it. Pass.
    * - T3
      - A tile reads 63 strips per lane per CTU row against 60 for a 4K row,
        about 62,560 bytes per CTU with two 10-bit references, and the right
@@ -434,7 +435,11 @@ has been written or run yet.
        two 10-bit references, refinement and bi-prediction at read latencies
        of 64 and 200, and the worse tile is reported with the tile build's
        read-latency tolerance. No target changes.
-     - ``tile2_measure``, run by make test. Planned.
+     - ``tile2_measure_throughput``, ``tile2_measure_refine``,
+       ``tile2_measure_latency_64``, ``tile2_measure_latency_200`` and
+       ``tile2_measure_reads`` in the tile build, and
+       ``tile2_measure_refine_large``. Pass, but for latency 200, where the
+       right tile takes 3,141.0 cycles per CTU against 3,137 (failing).
    * - T4
      - The motion field when the split moves. Frame t splits at 60/60 and
        frame t+1 at 64/56. Engine 0's job for t+1 reads the field blocks of
@@ -447,7 +452,7 @@ has been written or run yet.
        done before it pushes a job of a moved split (see Tiles).
      - ``tile2_frames`` (consecutive frames with the same split) and
        ``tile2_move_split`` (the split moves after both engines report job
-       done), against the model. Planned.
+       done), against the model. Pass.
    * - T5
      - Found while the window unit was built, not by the review: the plan's
        count for the tile build, 7 + 6 + 1 = 11 full-precision slots, adds to
@@ -462,9 +467,9 @@ has been written or run yet.
        Reads.
      - ``winread_tile_*`` and ``winhv_tile_*`` (the window testbench expects
        a wait exactly where its own slot count says the ring cannot hold both
-       rows), and ``top_tile_edges_large`` (a middle tile).
+       rows), and ``top_tile_edges_large`` (a middle tile). Pass.
 
-The rest of the tile specification has its own tests, also planned:
+The rest of the tile specification has its own tests, which pass:
 ``top_tile_predictors_large`` (predictors that would cross the tile edge),
 ``top_tile_rows68_large`` (a narrow picture of 68 CTU rows),
 ``top_tile_reject_large`` (each reject reason of the tile fields and a
