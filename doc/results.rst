@@ -708,7 +708,8 @@ what the proof assumes of neighbouring units is also asserted.
    * - ``tme_ring``
      - A lane's ring keeps every slot of a CTU's refinement and search window
        valid, landed and mirrored in the H ring until the CTU is released,
-       with no row write in flight into it
+       with no row write in flight into it, for the whole-picture tile and
+       every tile inside the picture
      - bmc, 12 and 11 cycles
    * - ``tme_seq_progress`` (``first``)
      - A search lane's sequencer offers a CTU's done within budget + 5 x 4 +

@@ -1,7 +1,7 @@
 # tme_win_ring of the small build cut to four slots and three H slots (one strip either side,
-# pictures of up to six CTU columns and four rows), with its RAMs cut away. The refinement task
-# is bounded to 12 cycles and the search task to 11, because pdr had not closed either of them
-# after ten minutes.
+# pictures of up to six CTU columns and four rows, and any tile of them), with its RAMs cut away.
+# The refinement task is bounded to 12 cycles and the search task to 11, because pdr had not
+# closed either of them after ten minutes.
 [tasks]
 refine
 search
