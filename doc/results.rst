@@ -389,12 +389,12 @@ its unit.
      - 36.2 / 4.6
      - 0 / 0
      - yes
-   * - tme_fme
-     - 946,765
-     - 0
-     - 0.7 / 403.1
-     - 35.0 / -20.5
-     - 2,029 / 10
+   * - tme_fme (whole block, routes up to M9)
+     - 984,090
+     - 10
+     - 37.2 / 417.4
+     - -18.1 / -19.2
+     - 23 / 0
      - not run
 
 All units but tme_bi are of the small build.
@@ -503,28 +503,57 @@ the 80/20 split of the window data. The layout adds 13,030 hold buffers after
 the clock tree and 1,071 after global routing, and ``make equiv UNIT=tme_win
 BUILD=small`` proves the routed netlist equal to the RTL in 17 seconds.
 
-tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 35 minutes
-and 6.3 GB) has no clean layout. The table gives this revision's RTL with the
-core at 35% utilization. It routes without a violation and meets setup, and
-the loader's next-read ports now start at registers (the worst path at WC runs
-from the loader's done bits to ``ref_next_y_o``). It misses hold at BC by
-20.5 ps at the write address pin of a patch RAM macro, and it leaves 2,029
-maximum-slew and 10 maximum-capacitance violations. Design-rule repair after
-global routing already leaves 191 drivers over the slew limit. We traced a
-sample of the violating pins back to their registers. Most lie in the buffer
-trees of a few registers of high fanout that reach across the column pairs:
-the interpolator's start select (``start_x_hh_q``), which picks the window of
-every sample, and the write address and read row registers of the patch RAM
-pieces. A layout of the RTL before this revision's loader and SATD changes,
-which also routed cleanly and left 2,169 slew violations, showed wires of
-230 um to 460 um from small drivers on the same kinds of nets and on the
-loader's patch registers into the write data of the patch RAMs. Copies of
-these registers near the macros they drive would need a change of the RTL. At 40% utilization this revision's RTL left 524
-router violations (298 of them shorts on M6 in the channels between column
-pairs) and unrouted nets. Buffering every wire over 100 um after placement
-(3,125 buffers) made the channels worse, with 393 router violations, so it is
-not used. The routed netlist was not checked for equivalence, because the
-layout fails its limits.
+tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 40 minutes
+and 6 GB) has no clean layout. Its slew violations came from routing
+congestion, not from long placed wires. Every east-west wire crosses the four
+macro column pairs, and with routes up to M7 only M6 runs that way above the
+macros. Global routing started with 288,579 tracks of overflow and ended with
+6,876, and the detailed router then took nets whose pins lie 23 um to 40 um
+apart around detours of 280 um to 570 um, driven by small gates (read-mux
+AO32 cells, filter adders and the loader's patch registers among them). That
+left 2,029 maximum-slew violations, and design-rule repair after global
+routing already left 191 drivers over the limit. With routes up to M9
+(``MAX_ROUTING_LAYER`` in ``syn/config.mk``) the first overflow falls to
+112,553 to 137,318 tracks, the repair after global routing finds 15 slew
+violations instead of 3,510, and the clock skew falls from 404 ps to 218 ps.
+
+.. list-table:: tme_fme layouts with routes up to M9 (``make pnr UNIT=tme_fme BUILD=small``)
+   :header-rows: 1
+
+   * - Netlist and repair margins
+     - Router DRC
+     - Setup WC / BC, ps
+     - Hold WC / BC, ps
+     - Slew / cap
+   * - Whole block, hold 30 ps, setup 30 ps
+     - 10 (minimum step on M8)
+     - 37.2 / 417.4
+     - -18.1 / -19.2
+     - 23 / 0
+   * - Unit alone (``SYNTH_TOP=tme_fme``), hold 30 ps, setup 30 ps
+     - 3
+     - -17.0 / 287.9
+     - 31.5 / -6.5
+     - 72 / 0
+
+Before routes reached M9, this revision's RTL at 35% utilization and a hold
+margin of 10 ps left 0 router violations, setup 0.7 / 403.1 ps, hold
+35.0 / -20.5 ps and 2,029 / 10 slew and capacitance violations. Hold is now the
+open item. The repair after global routing aims 30 ps past zero, yet the
+detailed routes take 50 ps of it back, at the patch RAMs' enable and address
+pins (macro hold time 50 ps) and on the inputs from ``ref_rd_data_i`` to the
+loader's patch registers, whose clock arrives up to 329 ps after the edge. The
+worst setup path runs from the loader's done bits to ``ref_next_y_o`` or, in
+the unit-alone netlist, from ``ref_rd_data_i`` into the patch registers, and a
+setup margin of 30 ps only sometimes covers it. Register copies of the
+interpolator's start select and of the patch read select were tried on the
+way, because an earlier trace had pointed at them. They changed nothing in
+the congestion and cost the large build 31 ps at an unrelated filter register
+(``make synth-large`` -12.8 ps), so they are not in the RTL.
+``make equiv`` on the whole-block netlist of tme_fme gave no answer in 2,400 s
+(exit 2), so its proof needs the unit-alone netlist with its stages, as tme_mvp
+has. No routed netlist of tme_fme has been checked for equivalence, because no
+layout meets its limits.
 
 Gate-level tests
 ----------------

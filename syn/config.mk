@@ -104,7 +104,9 @@ export MACRO_ROWS_HALO_X = 4
 export MAX_ROUTING_LAYER = M9
 # At 40% the router left 298 shorts on M6 in the channels between the column pairs
 export CORE_UTILIZATION = 35
-# Hold repair aims 10 ps past zero, because the routed wires of a layout with the current
-# placement left a patch RAM write address 15.1 ps short of hold at BC
-export HOLD_SLACK_MARGIN = 10
+# Repair aims 30 ps past zero for hold and setup, because the detailed routes took 30 ps to
+# 50 ps of hold from the patch RAM pins and the patch register inputs, and 17 ps of setup from
+# the loader's next-read outputs, after a repair that aimed 10 ps and 0 ps past zero
+export HOLD_SLACK_MARGIN = 30
+export SETUP_SLACK_MARGIN = 30
 endif
