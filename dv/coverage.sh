@@ -47,6 +47,10 @@ dropped+=(bi_abort_large bi_abort_large_2 bi_large bi_large_2 winhv_large winhv_
   seq_large seq_large_2 top_measure_latency_large top_measure_latency_bi_large
   top_measure_throughput_large top_refine_throughput_large)
 
+# The tiled throughput run on the large build is as long as the runs above, and the tile tests
+# of both builds reach the same lines
+dropped+=(tile2_measure_refine_large)
+
 # Coverage is counted in the small and large builds. The tile build differs from the large build
 # in its ring sizes alone, and tme_tile2 adds its APB decode, so their own lines are left out here
 # (see the known issues).
