@@ -47,14 +47,13 @@ dropped+=(bi_abort_large bi_abort_large_2 bi_large bi_large_2 winhv_large winhv_
   seq_large seq_large_2 top_measure_latency_large top_measure_latency_bi_large
   top_measure_throughput_large top_refine_throughput_large)
 
-# The tiled throughput run on the large build is as long as the runs above. The large build's
-# top-level tile tests and the two longest of the small build are left out for their run time,
-# so the tile rules are counted from the unit tile tests of both builds and the other top-level
-# tile tests of the small build.
-dropped+=(tile2_measure_refine_large top_tile_edges_large top_tile_one_column_large
-  top_tile_predictors_large top_tile_rows68_large top_tile_wide_large top_tile_reject_large
-  top_tile_errors_large top_tile_ring_wait_large top_tile_wide top_tile_ring_wait
-  top_reference_reads_wide_large)
+# The tiled throughput run on the large build is as long as the runs above. Of the top-level
+# tile tests the large build keeps the two that hit its tile cover points, and the small build
+# leaves out its two longest, for their run time. The other tile rules are counted from the unit
+# tile tests of both builds and the other top-level tile tests of the small build.
+dropped+=(tile2_measure_refine_large top_tile_predictors_large top_tile_rows68_large
+  top_tile_wide_large top_tile_reject_large top_tile_errors_large top_tile_ring_wait_large
+  top_tile_wide top_tile_ring_wait top_reference_reads_wide_large)
 
 # Coverage is counted in the small and large builds. The tile build differs from the large build
 # in its ring sizes alone, and tme_tile2 adds its APB decode, so their own lines are left out here
