@@ -47,6 +47,9 @@ dropped+=(bi_abort_large bi_abort_large_2 bi_large bi_large_2 winhv_large winhv_
   seq_large seq_large_2 top_measure_latency_large top_measure_latency_bi_large
   top_measure_throughput_large top_refine_throughput_large)
 
+# The reference-read run over 144 CTUs differs from the one above only in its picture width
+dropped+=(top_reference_reads_wide_large)
+
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
 if [[ $1 == tests ]]; then
