@@ -790,7 +790,12 @@ On a clean clone with an empty HOME, on a machine of eight cores with one
 layout beside it at the lowest priority, the run took 1,192 s (20 minutes) of
 wall time and 8,481 s of CPU time, with every target passing. The requirements
 aim at half an hour for CI, and we aim at about 20 minutes to leave margin for
-a slower machine.
+a slower machine. The table gives that run, on the revision before the routing
+change of tme_fme. On the current revision, which adds one test, lint took
+95 s, elaboration 5 s, the tests 1,047 s (6,789 s of CPU time, 185 passed and
+the three listed failures), the proofs 600 s (23 of 23) and the mutants 275 s,
+all passing, on the same machine alone. Its coverage lane had not finished when
+this was written.
 
 .. list-table:: Targets of ``.ci/run``
    :header-rows: 1
