@@ -550,9 +550,9 @@ interpolator's start select and of the patch read select were tried on the
 way, because an earlier trace had pointed at them. They changed nothing in
 the congestion and cost the large build 31 ps at an unrelated filter register
 (``make synth-large`` -12.8 ps), so they are not in the RTL.
-``make equiv`` on the whole-block netlist of tme_fme gave no answer in 2,400 s
-(exit 2), so its proof needs the unit-alone netlist with its stages, as tme_mvp
-has. No routed netlist of tme_fme has been checked for equivalence, because no
+``make equiv`` on a whole-block netlist of tme_fme (the trial with register
+copies) gave no answer in 2,400 s (exit 2), so its proof needs the unit-alone
+netlist with its stages, as tme_mvp has. No routed netlist of tme_fme has been checked for equivalence, because no
 layout meets its limits.
 
 Gate-level tests
