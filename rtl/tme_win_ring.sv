@@ -367,6 +367,7 @@ module tme_win_ring
                    beat_valid_i |-> valid_q[beat_slot_i] && !landed_q[beat_slot_i])
   else $error("tme_win_ring: beat for slot %0d that is not waiting for data", beat_slot_i);
 
+`ifndef SYNTHESIS
   // What each slot holds, as its rows are written. A strip is held while a CTU from the window
   // pointer to the CTU waiting for its mark reaches it with its refinement window, and a slot
   // that holds such a strip must not take the rows of another one.
@@ -414,6 +415,7 @@ module tme_win_ring
         content_strip_q[write_slot_q],
         content_ctu_y_q[write_slot_q]
     );
+`endif
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_read_check
     a_read_landed :
