@@ -397,6 +397,7 @@ module tme_hv
   // From the transposition of a CTU until its release is taken and the pipeline is empty, the
   // search reads the strips of the CTU's window from both rings. A slot that holds such a strip
   // must not take the rows or columns of another one.
+`ifndef SYNTHESIS
   localparam int unsigned Side = Cfg.RangeX / StripCols;
   localparam int unsigned HSlotRange = 1 << HSlotBits;
   localparam int unsigned VSlotRange = 1 << VSlotBits;
@@ -502,6 +503,7 @@ module tme_hv
         v_content_strip_q[v_write_slot],
         v_content_ctu_y_q[v_write_slot]
     );
+`endif
 
   a_pass_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -98,14 +98,21 @@ module tme_tile2
     apb_request.penable = 1'b0;
   end
 
-  // Decode
-  a_psel_one_engine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(engine_psel))
-  else $error("tme_tile2: PSEL reaches more than one engine");
+  // Decode, as each engine sees it
+`ifndef SYNTHESIS
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_decode_check
+    a_psel_addressed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     g_engine[engine].u_engine.apb_req_i.psel == (apb_req_i.psel &&
+                         apb_req_i.paddr[EngineAddrBits+:EngineBits] == EngineBits'(engine)))
+    else $error("tme_tile2: engine %0d sees PSEL of another window", engine);
 
-  a_psel_selected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.psel == engine_psel[engine_sel])
-  else $error("tme_tile2: PSEL does not reach the addressed engine");
+    a_irq_engine :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     g_engine[engine].u_engine.irq_o |-> irq_o)
+    else $error("tme_tile2: interrupt of engine %0d does not reach the line", engine);
+  end
+`endif
 
   a_response_selected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

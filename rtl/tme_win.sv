@@ -310,7 +310,10 @@ module tme_win
   logic [Lanes-1:0] strips_done;
 
   // CTUs tokened and not yet released by window_done_i, for the check that no ring slot is
-  // written under a reader. The count has no other use, so synthesis removes it.
+  // written under a reader
+  logic refining;
+
+`ifndef SYNTHESIS
   logic [2:0] refining_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,6 +325,16 @@ module tme_win
       refining_q <= refining_q + 3'(fetch_valid_o && fetch_ready_i) - 3'(window_done_i);
     end
   end
+
+  assign refining = refining_q != '0;
+
+  a_refining_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+                   window_done_i |-> refining_q != '0)
+  else $error("tme_win: window released before its CTU was tokened");
+`else
+  assign refining = 1'b0;
+`endif
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     localparam int unsigned Stream = 1 + lane;
@@ -367,7 +380,7 @@ module tme_win
         .refine_ctu_y_i (mark_y_q),
         .refine_landed_o(refine_landed[lane]),
         .refine_err_o   (refine_err[lane]),
-        .refining_i     (refining_q != '0),
+        .refining_i     (refining),
         .next_en_i      (fme_next_en_i[lane]),
         .next_x_i       (fme_next_x_i[lane]),
         .next_y_i       (fme_next_y_i[lane]),
@@ -587,11 +600,6 @@ module tme_win
       job_i
   ))
   else $error("tme_win: job descriptor changed while the job runs");
-
-  a_refining_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
-                   window_done_i |-> refining_q != '0)
-  else $error("tme_win: window released before its CTU was tokened");
 
   a_quiet_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
