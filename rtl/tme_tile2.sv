@@ -79,6 +79,7 @@ module tme_tile2
 
   assign irq_o = |engine_irq;
 
+`ifndef SYNTHESIS
   // Assertions
   logic apb_setup;
   logic apb_access;
@@ -133,5 +134,6 @@ module tme_tile2
   a_irq_in_reset :
   assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !irq_o)
   else $error("tme_tile2: interrupt high in reset");
+`endif
 
 endmodule
