@@ -389,6 +389,22 @@ def candidates():
                    "class": "control" if control else "datapath"}
 
 
+def added_lines(revision):
+    """Lines of rtl/ that the diff from revision to the work tree adds, by file"""
+    diff = subprocess.run(["git", "diff", "--unified=0", revision, "--", "rtl/"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    added = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            added.setdefault(path, set()).update(range(first, first + count))
+    return added
+
+
 def default_test(unit):
     names = [line.split()[0] for line in TESTS.read_text().splitlines()
              if line.strip() and not line.startswith("#")]
@@ -417,7 +433,11 @@ def main():
     parser.add_argument("--unit", action="append", help="draw only from these units")
     parser.add_argument("--class", dest="kind", choices=("control", "datapath"),
                         help="draw every row of this class")
+    parser.add_argument("--file", action="append", help="draw only from these files")
+    parser.add_argument("--changed", metavar="REVISION",
+                        help="draw only lines that the RTL gained since this revision")
     args = parser.parse_args()
+    added = added_lines(args.changed) if args.changed else None
 
     taken = {(row[2], row[5]) for row in table_rows()}
     # Ids of rows that left are named in the text and never used again
@@ -428,6 +448,10 @@ def main():
     pools = {}
     for candidate in candidates():
         if args.unit and candidate["unit"] not in args.unit:
+            continue
+        if args.file and candidate["file"] not in args.file:
+            continue
+        if added is not None and candidate["line"] not in added.get(candidate["file"], ()):
             continue
         if (candidate["file"], candidate["old"]) not in taken:
             pools.setdefault((candidate["unit"], candidate["class"]), []).append(candidate)
