@@ -355,7 +355,7 @@ package tme_tb2_tests_pkg;
       foreach (engines[e]) dram_plain(e, 150);
       frame = moving_frame(512, 128, 3);
       push_job(1, frame.jobs[1]);
-      do apb_read(1, RegStatus, data); while (!data[0]);
+      wait_busy(1);
       apb_read_check(1, RegStatus, {16'(frame.jobs[1].tag), 16'h0001}, 32'hFFFF_0001);
       apb_read_check(0, RegStatus, 0);
       apb_read_check(1, RegShadow + RegJobTile - RegJobSize, frame.jobs[1].tile_word());
@@ -371,11 +371,26 @@ package tme_tb2_tests_pkg;
       if (engines[0].sink.records_received != 0)
         tb_fail("engine 0 sent a record of engine 1's job");
       push_job(0, frame.jobs[0]);
-      do apb_read(0, RegStatus, data); while (!data[0]);
+      wait_busy(0);
       apb_read_check(1, RegStatus, 0);
       apb_write(1, RegLambda + 4 * 30, default_lambda(30));
       finish_job(0, frame.jobs[0], frame);
       check_frame_field(frame);
+    endtask
+
+    // An idle engine starts a pushed job once it is validated, a few cycles after the push. We
+    // stop the test if STATUS.busy is still low 1,000 cycles later, because a job that went to
+    // the wrong engine would otherwise keep the poll going until the watchdog.
+    task wait_busy(int unsigned engine);
+      logic [31:0] data;
+      longint start = bench.cycle;
+      do begin
+        apb_read(engine, RegStatus, data);
+        if (!data[0] && bench.cycle - start > 1000) begin
+          $fatal(1, "%s not busy 1000 cycles after its push, test %s", engines[engine].name,
+                 test_name);
+        end
+      end while (!data[0]);
     endtask
 
     // The interrupt is the level OR of both engines' interrupts, and each engine's status is
