@@ -126,18 +126,21 @@ def main():
         print("no mutants selected", file=sys.stderr)
         return 1
 
-    # Every test must pass on the unchanged RTL, or its kills mean nothing
+    # Every test must pass on the unchanged RTL, or its kills mean nothing. A mutant waits only for
+    # the clean run of its own test. The clean runs are queued ahead of every mutant, so each of
+    # them has started by the time a mutant waits for it.
     base = out / "base"
     prepare(base)
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(int(os.environ.get("JOBS", os.cpu_count()))) as pool:
-        clean = dict(zip(tests, pool.map(
-            lambda name: run_test(base, args.test_hook, name, "run", args.timeout), tests)))
+        clean = {name: pool.submit(run_test, base, args.test_hook, name, "run", args.timeout)
+                 for name in tests}
 
         def one(row):
-            if clean[row["test"]] is None:
+            code = clean[row["test"]].result()
+            if code is None:
                 return "no test", None
-            if clean[row["test"]] != 0:
+            if code != 0:
                 return "test fails unmutated", None
             folder = out / row["id"]
             prepare(folder)
