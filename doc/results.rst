@@ -769,11 +769,29 @@ bound.
 Mutants
 -------
 
-``make mutants`` applies the 38 rows of ``dv/mutants/table.rst``, drawn with
+``make mutants`` applies the 46 rows of ``dv/mutants/table.rst``, drawn with
 ``shuf`` across every unit and half of them in control logic, each to a copy
-of the RTL. 35 are killed by their test, one is proved equivalent and two are
+of the RTL. 43 are killed by their test, one is proved equivalent and two are
 waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
 every unit, so ``make mutants MUTANTS=ci`` in CI runs every row.
+
+Eight of the rows (M42 to M49) were drawn for the tile split, six from the lines
+it added to the units and two from tme_tile2, and all eight are killed. Their
+tests are the units' tile tests and ``tile2_apb``. M43's line turned out to
+belong to a check of tme_hv rather than to the design, so its kill comes from
+that check's own assertion (the table gives the details).
+
+The eight rows add about 220 s to 240 s of CPU time to ``make mutants
+MUTANTS=ci``, close to half of it in the runs of ``tile2_apb``. A mutant now
+starts as soon as the clean run of its own test has passed, so the clean run of
+``tile2_apb``, the longest of them, holds back only its own two rows. We have
+measured the lane only on a machine busy with other work (a load average of 30
+to 45 on eight cores), beside the revision without the new rows and with four
+jobs each. It took 788 s against 781 s. In both runs M30 and M37 reached the
+300 s wall-clock limit of a run, which the lane counts as a failure. Their
+faults leave the testbench waiting until its own time limit, and run alone on
+the same machine (``dv/mutants/run.py`` with the two ids and a longer limit)
+they were killed after 106 s and 84 s.
 
 CI run time
 -----------
