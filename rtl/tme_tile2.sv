@@ -100,7 +100,6 @@ module tme_tile2
   end
 
   // Decode, as each engine sees it
-`ifndef SYNTHESIS
   for (genvar engine = 0; engine < Engines; engine++) begin : g_decode_check
     a_psel_addressed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -113,7 +112,6 @@ module tme_tile2
                      g_engine[engine].u_engine.irq_o |-> irq_o)
     else $error("tme_tile2: interrupt of engine %0d does not reach the line", engine);
   end
-`endif
 
   a_response_selected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
