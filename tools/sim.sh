@@ -45,12 +45,8 @@ elif ((${#sources[@]})); then
   args+=(-sv_lib "$library")
 fi
 
-# Each test gets one thread, since eight tests already fill the cores and more threads only add
-# CPU time. The long runs start first and get a second thread, so that none of them is left last.
-threads=${SIM_THREADS:-1}
-for arg in "$@"; do
-  if [[ $arg == +long ]]; then threads=${SIM_LONG_THREADS:-2}; fi
-done
-args+=(--threads "$threads" --build-threads 1)
+# Each test gets one thread, the long runs too, since eight tests already fill the cores. A second
+# thread cost a long run 10% to 25% more CPU time, and with the cores full it ran no faster.
+args+=(--threads "${SIM_THREADS:-1}" --build-threads 1)
 
 exec poppy sim "${args[@]}" --top "$top" --seed "$seed" "$@"
