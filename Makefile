@@ -30,22 +30,35 @@ IFS=: read -ra parts <<< "$$item"; top=$${parts[0]}; g=(); gs=(); \
 for p in "$${parts[@]:1}"; do g+=("-G$$p"); gs+=(-G "$$p"); done
 endef
 
-.PHONY: lint elab test coverage synth check-tools format clean
+.PHONY: lint lint-rams elab test coverage synth check-tools format clean
 
-lint: $(addprefix lint-,$(BUILDS))
 elab: $(addprefix elab-,$(BUILDS))
 # The tile build and tme_tile2 are not yet synthesized (see the known issues of the README)
 synth: synth-small synth-large
 
+# The builds are checked side by side, and the RAM wrappers once, since every build takes them from
+# the common list. The tile build is checked within tme_tile2, which places the tile build's top
+# twice with no parameters, so that a run of its own would repeat the same check.
+LINT_BUILDS := $(filter-out tile,$(BUILDS))
+lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target --keep-going lint-rams $(addprefix lint-,$(LINT_BUILDS))
+
+define lint_items
+for item in $(1); do \
+  $(split_item); \
+  echo "lint $(2) $$item"; \
+  verilator --lint-only -Wall --quiet-stats -f rtl/macros_sim.f -f rtl/tme_$(2).f $(WAIVERS) \
+    --top-module $$top "$${g[@]}"; \
+  slang -q -Wextra -Werror $(SLANG_WAIVERS) -f rtl/macros_sim.f -f rtl/tme_$(2).f \
+    --top $$top "$${gs[@]}"; \
+done
+endef
+
+lint-rams:
+	@$(call lint_items,$(RAM_CHECKS),common)
+
 lint-%:
-	@for item in $(call tops,$*) $(RAM_CHECKS); do \
-	  $(split_item); \
-	  echo "lint $* $$item"; \
-	  verilator --lint-only -Wall --quiet-stats -f rtl/macros_sim.f -f rtl/tme_$*.f $(WAIVERS) \
-	    --top-module $$top "$${g[@]}"; \
-	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -f rtl/macros_sim.f -f rtl/tme_$*.f \
-	    --top $$top "$${gs[@]}"; \
-	done
+	@$(call lint_items,$(call tops,$*),$*)
 
 elab-%:
 	@for item in $(call tops,$*) $(RAM_CHECKS); do \
