@@ -46,7 +46,7 @@ elif ((${#sources[@]})); then
 fi
 
 # Each test gets one thread, the long runs too, since eight tests already fill the cores. A second
-# thread cost a long run 10% to 25% more CPU time, and with the cores full it ran no faster.
+# thread cost a long run 5% to 25% more CPU time, and with the cores full it ran no faster.
 args+=(--threads "${SIM_THREADS:-1}" --build-threads 1)
 
 exec poppy sim "${args[@]}" --top "$top" --seed "$seed" "$@"
