@@ -823,11 +823,46 @@ this was written.
      - 209 s
      - 237 s
 
-The simulator runs each test on one thread, and the long runs marked
-``+long``, which start first, on two. Its default thread counts spent up to
-twice the CPU time on the same run with no gain in wall time once eight tests
-shared the cores. The reference model's C sources are built once per run
-rather than once per test.
+The simulator runs each test on one thread, the long runs marked ``+long``
+too, which start first. Its default thread counts spent up to twice the CPU
+time on the same run with no gain in wall time once eight tests shared the
+cores, and a second thread still cost a long run 5% to 25% more (Team tools,
+Simulation). The reference model's C sources are built once per run rather
+than once per test.
+
+The tile split added about 3,700 s of CPU time to ``make test``, 2,300 s of it
+in the tile measurements. On the tile split's first revision the target took
+1,504 s of wall time and 10,581 s of CPU time (231 tests, beside a layout for
+its first 20 minutes), and ``make lint`` took 275 s. We then made three
+changes to the test lane:
+
+* The long runs take one simulator thread instead of two. The tile throughput
+  and latency-200 runs gave the same cycle counts on one thread as on two.
+* Of the long runs, the five tile measurements start first. Their pictures
+  are 7680 wide, twice the width of the other long runs, and the two latency
+  figures are the longest runs of the list at about 600 s of CPU time each.
+* Lint checks the builds side by side and the RAM wrappers once, and checks
+  the tile build within tme_tile2, which places its top twice with no
+  parameters. A width fault and an unused signal placed in a copy of the tile
+  build's top were both reported in the check of tme_tile2, by Verilator in
+  each case and by slang for the width. On a machine shared with several
+  layouts ``make lint`` took 197 s of CPU time against 280 s, and its wall
+  time is now that of the tme_tile2 check alone.
+
+We also tried running each tile of a measurement in a line of its own, so
+that the halves run side by side. The left tile gave the same cycle counts as
+in the run of both tiles, but the right tile took 3,101.6 and 3,141.4 cycles
+per CTU at read latencies 64 and 200, against 3,100.1 and 3,141.0 after the
+left tile. The engine's read arbiter started the right tile from the same
+stream in both runs. We put the difference down to the memory model, which
+returns the bursts of several ready IDs in a random order from a random
+stream that the left tile has advanced in the one run and not in the other.
+A line of its own also added about 70 s of CPU time for the compile and the
+picture, so each measurement keeps both tiles in one run.
+
+The reference-read figure keeps its own run on a picture of 1536x384. The
+throughput pictures have two CTU rows, so that no CTU's window lies inside the
+picture vertically and they have no interior CTU to count.
 
 A coverage build spends most of its time in the C++ compiler, on a few
 functions of 50,000 to 61,000 lines. We split them at 2,000 statements and

@@ -36,9 +36,11 @@ fi
 
 # The long runs start first, then the top-level tests of the large build and of the builds made
 # from it, which take several times as long as those of the small build, and the unit tests last,
-# so that no long run is left alone at the end. Within each group the runs from unknown values go
-# first, being the slower.
-awk '{print (/ \+long/ ? 0 : $3 !~ /^tb(_tile2)?$/ ? 3 : $2 != "small" ? 1 : 2), ($6 == "-" ? 0 : 1), NR, $0}' \
+# so that no long run is left alone at the end. The long runs on tiles lead, because their
+# pictures are twice as wide as those of the other long runs. Within each group the runs from
+# unknown values go first, being the slower.
+awk '{print (/ \+long/ ? (/ \+test=top_tile_/ ? 0 : 1) : $3 !~ /^tb(_tile2)?$/ ? 4 : $2 != "small" ? 2 : 3),
+       ($6 == "-" ? 0 : 1), NR, $0}' \
   "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
 
 # One folder per test, holding its log and exit code
