@@ -376,10 +376,10 @@ its unit.
      - 0 / 0
      - yes
    * - tme_win
-     - 265,626
+     - 266,844
      - 0
-     - 211.6 / 669.5
-     - 10.6 / 4.8
+     - 173.0 / 671.0
+     - 0.6 / 4.2
      - 0 / 0
      - yes
    * - tme_mvp
@@ -499,9 +499,12 @@ data ports, the refinement window data miss setup by about 440 ps, because they
 reach their ports from the ring RAMs through the select, the funnel shift and
 the edge padding with no register in between, and the clock tree of the tall
 die reaches the flops 207 ps to 566 ps after the edge. This is the reason for
-the 80/20 split of the window data. The layout adds 13,030 hold buffers after
-the clock tree and 1,071 after global routing, and ``make equiv UNIT=tme_win
-BUILD=small`` proves the routed netlist equal to the RTL in 17 seconds.
+the 80/20 split of the window data. The layout adds 13,225 hold buffers after
+the clock tree, 2,749 more in ``syn/repair_hold.tcl`` and 631 after global
+routing. Its worst hold path at WC is still an input from ``rd_beat_i``, with
+0.6 ps to spare. ``make equiv UNIT=tme_win BUILD=small`` proves the routed
+netlist equal to the RTL in 73 seconds (59 s of CPU time, 0.5 GB) on a busy
+machine.
 
 tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 40 minutes
 and 6 GB) has no clean layout. Its slew violations came from routing
