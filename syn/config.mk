@@ -43,9 +43,10 @@ export POST_CTS_TCL = $(SYN_DIR)repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_checks.tcl
 
 ifeq ($(UNIT),tme_hv)
-# Hold repair before routing aims 10 ps past zero, because the routed wires of an earlier layout
-# left its input paths 8.2 ps short of hold at BC
-export HOLD_SLACK_MARGIN = 10
+# Hold repair aims 20 ps past zero, because the detailed routes took 14 ps to 19 ps of hold slack
+# at BC from the write data of the V ring RAMs, whose clock arrives about 40 ps after that of the
+# flops driving them. With 10 ps one of them missed hold by 4.2 ps.
+export HOLD_SLACK_MARGIN = 20
 endif
 
 ifeq ($(UNIT),tme_rd)
