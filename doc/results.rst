@@ -362,10 +362,10 @@ its unit.
      - 0 / 0
      - yes
    * - tme_hv
-     - 372,531
+     - 406,972
      - 0
-     - 217.5 / 685.9
-     - 36.6 / 5.9
+     - 105.4 / 681.0
+     - 37.0 / 1.1
      - 0 / 0
      - yes
    * - tme_bi (large build)
@@ -460,14 +460,16 @@ columns stay.
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_hv, tme_mvp and tme_fme aim their hold repair 10 ps past zero before
-routing and tme_win 20 ps (``HOLD_SLACK_MARGIN``), because their routed wires
-took a few picoseconds of hold slack from short paths that met hold before
-routing. In tme_win these are inputs from ``rd_beat_i``, which missed hold by
-0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps. The hold repair
+tme_mvp aims its hold repair 10 ps past zero before routing, tme_hv and
+tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because their routed
+wires took some hold slack from short paths that met hold before routing. In
+tme_win these are inputs from ``rd_beat_i``, which missed hold by 0.4 ps at BC
+with no margin and by 7.8 ps at WC with 10 ps. In tme_hv they are the write
+data of the V ring RAMs, whose clock arrives about 40 ps after that of the
+flops that drive them. The detailed routes took 14 ps to 19 ps of hold slack
+there, and with 10 ps one of them missed hold at BC by 4.2 ps. The hold repair
 after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
-the flow's own hold repair after it has no buffers left to spend. tme_hv was
-laid out before that script took the margin.
+the flow's own hold repair after it has no buffers left to spend.
 
 .. list-table::
    :header-rows: 1
@@ -477,13 +479,18 @@ laid out before that script took the margin.
      - Layout time
      - Equivalence check
    * - tme_hv
-     - 25,131 + 2,987
-     - 20 to 34 minutes at ``PNR_JOBS=2``
-     - proved in 91 s to 146 s, 1.5 GB
+     - 27,340 + 3,287
+     - 23 to 34 minutes at ``PNR_JOBS=3``
+     - proved in 95 s, 1.1 GB
    * - tme_mvp
      - 17,329 + 954
      - about 2.5 minutes at ``PNR_JOBS=3``
      - proved in 46 s, 2.1 GB, with the stages of its own synthesis
+
+The first figure is the flow's own hold repair after the clock tree, which is
+the one that the layout summary gives. In tme_hv the repair of
+``syn/repair_hold.tcl`` then adds another 3,571 buffers (``make pnr
+UNIT=tme_hv BUILD=small``).
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
 buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
