@@ -314,7 +314,11 @@ Unit layouts
 ~~~~~~~~~~~~
 
 Every layout in the table was made with the current SDC and the current RTL of
-its unit.
+its unit. The tile split widened the job and token types of the package. We
+compared each unit's module in the netlists that ``make synth-small`` gave
+before and after the split, and every one had changed, including tme_rd,
+tme_seq and tme_sad, whose RTL did not. These three were therefore laid out
+and proved again, and no earlier layout of the small build stands.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -327,38 +331,38 @@ its unit.
      - Slew / cap violations
      - Routed netlist equal to RTL
    * - tme_regs
-     - 68,463
+     - 70,860
      - 0
-     - 126.2 / 286.0
-     - 48.5 / 7.4
+     - 131.4 / 291.8
+     - 33.7 / 7.4
      - 0 / 0
      - yes
    * - tme_seq
-     - 11,183
+     - 11,370
      - 0
-     - 182.7 / 738.1
-     - 36.4 / 5.7
+     - 118.5 / 723.0
+     - 39.6 / 7.4
      - 0 / 0
      - yes
    * - tme_out
-     - 28,481
+     - 28,470
      - 0
-     - 417.6 / 871.6
-     - 41.9 / 5.1
+     - 267.7 / 803.9
+     - 44.7 / 6.5
      - 0 / 0
      - yes
    * - tme_sad
-     - 42,778
+     - 42,877
      - 0
-     - 396.2 / 849.6
-     - 64.2 / 4.7
+     - 386.0 / 846.0
+     - 54.2 / 4.9
      - 0 / 0
      - yes
    * - tme_rd
-     - 67,807
+     - 67,515
      - 0
-     - 707.2 / 947.9
-     - 49.6 / 6.9
+     - 671.7 / 948.6
+     - 42.3 / 6.6
      - 0 / 0
      - yes
    * - tme_hv
@@ -383,10 +387,10 @@ its unit.
      - 0 / 0
      - yes
    * - tme_mvp
-     - 242,626
+     - 243,610
      - 0
-     - 291.3 / 728.7
-     - 36.2 / 4.6
+     - 341.3 / 730.6
+     - 30.8 / 4.2
      - 0 / 0
      - yes
    * - tme_fme (whole block, routes up to M9)
@@ -469,7 +473,7 @@ after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
 the flow's own hold repair after it has no buffers left to spend. tme_hv was
 laid out before that script took the margin.
 
-.. list-table::
+.. list-table:: Hold buffers and run times (``make pnr``, ``make equiv``)
    :header-rows: 1
 
    * - Unit
@@ -481,9 +485,10 @@ laid out before that script took the margin.
      - 20 to 34 minutes at ``PNR_JOBS=2``
      - proved in 91 s to 146 s, 1.5 GB
    * - tme_mvp
-     - 17,329 + 954
-     - about 2.5 minutes at ``PNR_JOBS=3``
-     - proved in 46 s, 2.1 GB, with the stages of its own synthesis
+     - 17,448 + 584
+     - 27 minutes at ``PNR_JOBS=2`` on a shared machine
+     - proved in 465 s on a shared machine, 1.8 GB, with the stages of its
+       own synthesis
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
 buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
