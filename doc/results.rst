@@ -318,7 +318,9 @@ its unit. The tile split widened the job and token types of the package. We
 compared each unit's module in the netlists that ``make synth-small`` gave
 before and after the split, and every one had changed, including tme_rd,
 tme_seq and tme_sad, whose RTL did not. These three were therefore laid out
-and proved again, and no earlier layout of the small build stands.
+and proved again, and no earlier layout of the small build stands. tme_bi,
+synthesized alone with ``make synth-large SYNTH_TOP=tme_bi``, had changed in
+the same way and was laid out and proved again too.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -373,10 +375,10 @@ and proved again, and no earlier layout of the small build stands.
      - 0 / 0
      - yes
    * - tme_bi (large build)
-     - 416,397
+     - 415,529
      - 0
-     - 412.9 / 643.0
-     - 23.4 / 3.4
+     - 430.1 / 636.2
+     - 29.7 / 3.9
      - 0 / 0
      - yes
    * - tme_win
