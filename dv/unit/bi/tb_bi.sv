@@ -91,6 +91,14 @@ module tb_bi;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // CTU watchdog. While a job is open, every done token and every release must come within
+  // ctu_limit cycles of the previous one, of the job start or of the abort. A fault that loses a
+  // CTU then stops the test at once instead of at the global timeout.
+  bit job_open;
+  int ctu_limit;
+  longint ctu_quiet;
+  longint ctu_quiet_max;
+
   // Cycles in which both lanes offer and the unit waits for a free buffer
   int stalls = 0;
   always @(posedge clk) begin
@@ -251,6 +259,22 @@ module tb_bi;
     compute_expected(n);
   endfunction
 
+  // Four times the mean cycles of one CTU: the slower lane's beats with its gaps, and the
+  // reader's wait for the token, its reads with their gaps and its wait before the release. The
+  // unit's own pipeline adds a few tens of cycles, far inside the margin.
+  function automatic int ctu_budget();
+    int lane;
+    int reader;
+    lane = 0;
+    for (int l = 0; l < 2; l++) begin
+      int mean;
+      mean = Beats * (200 + gap_pct[l] * (1 + gap_max[l])) / 200;
+      if (mean > lane) lane = mean;
+    end
+    reader = done_delay_max + BiEntries * 100 / (100 - read_gap_pct) + release_delay_max;
+    return 4 * (lane + reader);
+  endfunction
+
   task automatic new_job(input bit bi_on);
     bit_depth = $urandom_range(0, 1) ? 10 : 8;
     job = '0;
@@ -270,6 +294,9 @@ module tb_bi;
     stop = 0;
     hold_reader = 0;
     reading = 0;
+    ctu_limit = ctu_budget();
+    ctu_quiet_max = 0;
+    job_open = 1;
     @(negedge clk);
     job_start = 1'b1;
     valid = '0;
@@ -405,8 +432,10 @@ module tb_bi;
     check(tokens_taken == ctus && released == ctus, $sformatf(
           "%0d tokens and %0d releases of %0d CTUs", tokens_taken, released, ctus));
     check(idle && !done_valid, "not idle after the job");
-    $display("tb_bi: %0d CTUs at %0d bits, metric %s, clip %0d, done at %0d", ctus, bit_depth,
-             job.metric_sad ? "SAD" : "SATD", job.satd_clip, cycle);
+    job_open = 0;
+    $display("tb_bi: %0d CTUs at %0d bits, metric %s, clip %0d, done at %0d, longest CTU %0d of %0d cycles",
+             ctus, bit_depth, job.metric_sad ? "SAD" : "SATD", job.satd_clip, cycle, ctu_quiet_max,
+             ctu_limit);
   endtask
 
   // Abort, or start the next job, at a random point of the streams, then check that nothing is
@@ -461,6 +490,7 @@ module tb_bi;
     res_release = 1'b0;
     @(negedge clk);
     check(idle && !done_valid && ready == '0, "not flushed by the abort or job start");
+    job_open = 0;
     if (!restart) begin
       valid = 2'b11;
       for (int l = 0; l < 2; l++) for (int s = 0; s < Slots; s++) block[l][s] = block_of(0, l, s);
@@ -478,6 +508,7 @@ module tb_bi;
   task automatic run_uni_job();
     ctus = 1;
     new_job(1'b0);
+    job_open = 0;
     valid = 2'b11;
     for (int l = 0; l < 2; l++) for (int s = 0; s < Slots; s++) block[l][s] = block_of(0, l, s);
     repeat (20) begin
@@ -505,6 +536,7 @@ module tb_bi;
     string scenario;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     job = '0;
+    job_open = 0;
     job_start = 1'b0;
     abort = 1'b0;
     valid = '0;
@@ -544,8 +576,8 @@ module tb_bi;
       default: check(0, $sformatf("unknown scenario %s", scenario));
     endcase
 
-    $display("tb_bi %s: %0d checks, %0d errors, %0d cycles stalled on the result buffers",
-             scenario, checks, errors, stalls);
+    $display("tb_bi %s: %0d checks, %0d errors, %0d cycles, %0d stalled on the result buffers",
+             scenario, checks, errors, cycle, stalls);
     if (errors != 0) $error("tb_bi: FAILED");
     $finish;
   end
@@ -554,6 +586,23 @@ module tb_bi;
     #200ms;
     $error("tb_bi: timeout");
     $finish;
+  end
+
+  // Keep the watchdog below every other process. Each process draws its random seed in source
+  // order, so a process placed earlier would change the stimulus of every seed in the list.
+  always @(posedge clk) begin
+    if (!rst_n || !job_open || job_start || abort || (done_valid && done_ready) || res_release)
+    begin
+      ctu_quiet <= 0;
+    end else begin
+      ctu_quiet <= ctu_quiet + 1;
+      if (ctu_quiet + 1 > ctu_quiet_max) ctu_quiet_max <= ctu_quiet + 1;
+      if (ctu_quiet + 1 > ctu_limit) begin
+        $error("tb_bi: no done token or release for %0d cycles, %0d tokens and %0d releases of %0d CTUs",
+               ctu_limit, tokens_taken, released, ctus);
+        $finish;
+      end
+    end
   end
 
 endmodule

@@ -12,6 +12,8 @@ module tb_out #(
   localparam int BusBytes = Large ? 32 : 16;
   localparam int DataBits = 8 * BusBytes;
   localparam int MaxCtus = 136;
+  localparam int TokenGapMax = 30;
+  localparam int MarkPct = 10;
 
   typedef logic [127:0] beat_t;
 
@@ -167,6 +169,15 @@ module tb_out #(
   bit written[longint];
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // CTU watchdog. While a job is open, every CTU must be released, and the job must end or go
+  // idle after an abort, within ctu_limit cycles of the previous such event. A fault that stalls
+  // the stage, or keeps it writing past its CTU, then stops the test at once instead of at the
+  // global timeout.
+  bit job_open;
+  int ctu_limit;
+  longint ctu_quiet;
+  longint ctu_quiet_max;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -616,7 +627,7 @@ module tb_out #(
         @(negedge clk);
         continue;
       end
-      repeat ($urandom_range(0, 30)) @(negedge clk);
+      repeat ($urandom_range(0, TokenGapMax)) @(negedge clk);
       if (stop_feed) break;
       tok = '0;
       tok.ctu_x = CtuColBits'(ctu_col(n));
@@ -638,7 +649,7 @@ module tb_out #(
   task automatic feed_marks();
     while (marks_sent < ctus && !stop_feed) begin
       @(negedge clk);
-      if (marks_sent - released < 3 && $urandom_range(1, 100) <= 10) begin
+      if (marks_sent - released < 3 && $urandom_range(1, 100) <= MarkPct) begin
         mark = ctu_mark[marks_sent];
         mark_valid = 1'b1;
         marks_sent++;
@@ -649,9 +660,24 @@ module tb_out #(
     end
   endtask
 
+  // Four times the mean cycles of one CTU under the job's back-pressure: every record beat, four
+  // row bursts of the field, the slowest write response, and the testbench's own token and mark
+  // waits. A CTU takes well under a quarter of this in every job of the list (the longest is
+  // printed with each job), and the sum of hundreds of beats strays little from its mean.
+  function automatic int ctu_budget();
+    int mean;
+    mean = RecordBeats * 100 / ready_pct;
+    mean += 4 * (100 / aw_ready_pct + (64 / BusBytes) * 100 / w_ready_pct);
+    mean += b_delay_max + TokenGapMax + 100 / MarkPct + 16 * Lanes;
+    return 4 * mean;
+  endfunction
+
   // A prepared job was made by make_tile_job
   task automatic start_job(input int tag, input bit prepared);
     if (!prepared) make_job(tag);
+    ctu_limit = ctu_budget();
+    ctu_quiet_max = 0;
+    job_open = 1;
     records.delete();
     record_first_offer.delete();
     record_last_beat.delete();
@@ -777,6 +803,7 @@ module tb_out #(
     join_any
     disable fork;
     repeat (20) @(negedge clk);
+    job_open = 0;
     check(job_ends == 1, $sformatf("%0d job-end pulses", job_ends));
     check(
         job_end_cycle == ((last_tlast_cycle > last_b_cycle) ? last_tlast_cycle : last_b_cycle) + 1,
@@ -801,8 +828,9 @@ module tb_out #(
       end
     end
     $display(
-        "tb_out: job %0d, %0dx%0d, tile %0d+%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d",
-        tag, width, height, tile_first, tile_cols, ctus, refs, marked_count, wr_err_count, cycle);
+        "tb_out: job %0d, %0dx%0d, tile %0d+%0d, %0d CTUs, %0d lanes, %0d marked, %0d write errors, ends at %0d, longest CTU %0d of %0d cycles",
+        tag, width, height, tile_first, tile_cols, ctus, refs, marked_count, wr_err_count, cycle,
+        ctu_quiet_max, ctu_limit);
   endtask
 
   // Abort at a random point, at the first offer of a record, between the issue of a record's
@@ -842,6 +870,7 @@ module tb_out #(
     join_any
     disable fork;
     repeat (5) @(negedge clk);
+    job_open = 0;
     check(idle, "not idle after the abort");
     check(job_ends == 0 || job_end_cycle < abort_cycle, "job end after the abort");
     check(partial.size() == 0, "record cut short by the abort");
@@ -863,6 +892,7 @@ module tb_out #(
     string scenario;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     job = '0;
+    job_open = 0;
     job_start = 1'b0;
     abort = 1'b0;
     tok_valid = 1'b0;
@@ -1014,8 +1044,8 @@ module tb_out #(
       default: $error("tb_out: unknown scenario %s", scenario);
     endcase
 
-    $display("tb_out %s %s: %0d checks, %0d errors", Large ? "large" : "small", scenario, checks,
-             errors);
+    $display("tb_out %s %s: %0d checks, %0d errors, %0d cycles", Large ? "large" : "small",
+             scenario, checks, errors, cycle);
     if (errors != 0) $error("tb_out: FAILED");
     $finish;
   end
@@ -1024,6 +1054,22 @@ module tb_out #(
     #100ms;
     $error("tb_out: timeout");
     $finish;
+  end
+
+  // Keep the watchdog below every other process. Each process draws its random seed in source
+  // order, so a process placed earlier would change the stimulus of every seed in the list.
+  always @(posedge clk) begin
+    if (!rst_n || !job_open || job_start || abort || res_release != '0 || job_end) begin
+      ctu_quiet <= 0;
+    end else begin
+      ctu_quiet <= ctu_quiet + 1;
+      if (ctu_quiet + 1 > ctu_quiet_max) ctu_quiet_max <= ctu_quiet + 1;
+      if (ctu_quiet + 1 > ctu_limit) begin
+        $error("tb_out: no CTU released for %0d cycles, %0d of %0d CTUs done", ctu_limit,
+               released, ctus);
+        $finish;
+      end
+    end
   end
 
 endmodule
