@@ -217,6 +217,10 @@ module tb_hv #(
     int source_beats = (source_cols * bytes + BusBytes - 1) / BusBytes;
     for (int strip = first; strip <= last && strip < cols; strip++) begin
       int strip_cols = (width - 64 * strip < 64) ? width - 64 * strip : 64;
+      int strip_beats = (strip_cols * bytes + BusBytes - 1) / BusBytes;
+      int top = 64 * cy - RangeY - 3;
+      int low = top < 0 ? 0 : top;
+      int high = (64 * cy + 63 + RangeY + 4 > height - 1) ? height - 1 : 64 * cy + 63 + RangeY + 4;
       while (k > 0 && searched < k && h_row[h_next] == ctu_y_of(
           k - 1
       ) && h_strip[h_next] >= ctu_x_of(
@@ -228,10 +232,6 @@ module tb_hv #(
       end
       h_strip[h_next] = strip;
       h_row[h_next]   = cy;
-      int strip_beats = (strip_cols * bytes + BusBytes - 1) / BusBytes;
-      int top = 64 * cy - RangeY - 3;
-      int low = top < 0 ? 0 : top;
-      int high = (64 * cy + 63 + RangeY + 4 > height - 1) ? height - 1 : 64 * cy + 63 + RangeY + 4;
       for (int y = low; y <= high; y++) begin
         for (int index = 0; index < strip_beats; index++) begin
           strips.push_back(make_beat(
