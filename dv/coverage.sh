@@ -59,8 +59,11 @@ dropped+=(tile2_measure_refine_large top_tile_predictors_large top_tile_rows68_l
   top_tile_wide top_tile_ring_wait)
 
 # Coverage is counted in the small and large builds. The tile build differs from the large build
-# in its ring sizes alone, and tme_tile2 adds its APB decode, so their own lines are left out here
-# (see the known issues).
+# in its ring sizes alone, and the unit tile tests run the window and H/V units with its rings.
+# tme_tile2 adds its APB decode, response select and interrupt, which no model here counts. A model
+# of its testbench that counted tme_tile2.sv alone took 199 s of CPU time to verilate and wrote
+# 437 MB of C++, more than twice the large build's model, and 500 s of compiling built a fifth of
+# it (see the known issues).
 #
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
