@@ -664,6 +664,15 @@ that is not hit fails the run.
      - 33 of 33
      - all
 
+The table is of the revision before the tile split. On the tile split, ``make
+coverage`` found 98.8% of lines (4,316 of 4,370) and 96.7% of branch points
+(11,736 of 12,131) in the small build, and 99.4% (4,695 of 4,724) and 98.1%
+(13,391 of 13,655) in the large build, with all 28 and 37 cover points hit.
+That run lacks the window unit's three tile tests, which had not finished, and
+its H/V unit tests were run again after their testbench was fixed to parse in
+Verilator. The lines of tme_tile2 itself are counted in no build (see the
+known issues in the README).
+
 The list leaves out some tests of ``dv/tests.list``, each with its reason in
 ``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
 which write no coverage data, and the refinement accuracy runs would draw
