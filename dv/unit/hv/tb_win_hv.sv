@@ -222,7 +222,7 @@ module tb_win_hv #(
   endfunction
 
   // Memory: bytes past the row in a pitch are noise the design must ignore
-  function automatic byte picture_byte(int pic[], int stride, int offset);
+  function automatic byte picture_byte(const ref int pic[], input int stride, input int offset);
     int y = offset / stride;
     int x = (offset % stride) / bps;
     if (x >= width || y >= height) return byte'(offset * 7 + 3);
