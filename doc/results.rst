@@ -687,8 +687,12 @@ coverage`` found 98.8% of lines (4,316 of 4,370) and 96.7% of branch points
 (13,391 of 13,655) in the large build, with all 28 and 37 cover points hit.
 That run lacks the window unit's three tile tests, which had not finished, and
 its H/V unit tests were run again after their testbench was fixed to parse in
-Verilator. The lines of tme_tile2 itself are counted in no build (see the
-known issues in the README).
+Verilator. The lines of tme_tile2 itself were counted in no build then. They
+are now counted in the small build from the block's unit testbench, which
+places it over two stub engines (``tile2_unit`` and ``tile2_unit_2``). Those
+two tests alone hit all 19 lines and all 4 branch points of tme_tile2, and
+their model builds in 42 s of CPU time. The figures above do not yet include
+them.
 
 The list leaves out some tests of ``dv/tests.list``, each with its reason in
 ``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,

@@ -60,10 +60,10 @@ dropped+=(tile2_measure_refine_large top_tile_predictors_large top_tile_rows68_l
 
 # Coverage is counted in the small and large builds. The tile build differs from the large build
 # in its ring sizes alone, and the unit tile tests run the window and H/V units with its rings.
-# tme_tile2 adds its APB decode, response select and interrupt, which no model here counts. A model
-# of its testbench that counted tme_tile2.sv alone took 199 s of CPU time to verilate and wrote
-# 437 MB of C++, more than twice the large build's model, and 500 s of compiling built a fifth of
-# it (see the known issues).
+# The lines of tme_tile2 are counted in the small build from its unit testbench, which places the
+# block over two stub engines. A model of the full-size testbench that counted tme_tile2.sv alone
+# took 199 s of CPU time to verilate and wrote 437 MB of C++, more than twice the large build's
+# model, and the stub model builds in under a minute.
 #
 # The small build's top-level tests come first, because their model is built long before the
 # large one, and the runner keeps the list order within the top-level and unit tests.
