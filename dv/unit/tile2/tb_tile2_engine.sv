@@ -1,10 +1,4 @@
 // Stub of the tile-build engine for the tme_tile2 unit testbench
-//
-// The stub answers APB from a register file of its own, with wait states and PSLVERR drawn per
-// access within the limits that the testbench sets in control. Outside the access phase it drives
-// random values on the whole response, so that a response taken from the wrong engine shows. Its
-// AXI and record outputs and its interrupt come from control, and status reports its inputs, the
-// cycles in which it saw PSEL and the last access it completed.
 module tme_top_tile (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -64,7 +58,8 @@ module tme_top_tile (
     end
   end
 
-  // A read answered with PSLVERR returns zero, as an unmapped offset does on the engine
+  // Outside its access phase the stub drives noise on the whole response, so that a response
+  // taken from the wrong engine shows. A read answered with PSLVERR returns zero.
   always_comb begin
     apb_rsp_o = noise;
     if (!rst_ni) begin

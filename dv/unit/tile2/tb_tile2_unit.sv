@@ -1,9 +1,4 @@
-// Unit testbench of tme_tile2 with two stub engines
-//
-// Engine e is the engine on AXI port e. The pass-through test runs first and finds which stub sits
-// behind each port, and every later test reaches an engine's stub through that map. Register
-// values are checked against a model of each window, and wait states and PSLVERR against the
-// access that the stub reports.
+// Unit testbench of tme_tile2 over two stub engines
 module tb_tile2_unit;
   import tme_pkg::*;
   import tb_tile2_pkg::*;
@@ -183,7 +178,8 @@ module tb_tile2_unit;
     apb(addr, 1'($urandom()), $urandom());
   endtask
 
-  // AXI and record ports, and the map of engines to stubs
+  // AXI and record ports. Engine e is the one on AXI port e, so we find the stub behind each port
+  // here, and the later tests reach each engine's stub through that map.
   task automatic test_pass_through();
     logic [2047:0] bits;
     axi256_rsp_t marker;
