@@ -29,12 +29,34 @@ if [[ -n ${EQUIV_STAGES:-} ]]; then
   cp -r "$EQUIV_STAGES" "$out/in/stages"
 
   # The stages name the macros without defining them, and the checker leaves out a ladder with
-  # an undefined module, so each stage gets the macros' black boxes of the reference.
+  # an undefined module, so each stage gets the macros' black boxes of the reference. Large
+  # stages come packed in one gzip member, and the checker reads no second member and takes the
+  # header's time field as the unpacked length. Their boxes go inside the member, and that
+  # field grows by the length of the boxes.
   for stage in $(awk '$1 == "stage" { print $3 }' "$out/in/stages/ladder.txt"); do
-    if [[ $stage == *.gz ]]; then
-      gzip -c "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+    file=$out/in/stages/$stage
+    if gzip -t "$file" 2> /dev/null; then
+      python3 - "$file" "$out/in/ref.v.boxes" <<'PACK'
+import struct, sys, zlib
+
+path, boxes = sys.argv[1:]
+raw = open(path, "rb").read()
+flags, start = raw[3], 10
+if flags & 4:
+    start += 2 + struct.unpack("<H", raw[start:start + 2])[0]
+for bit in (8, 16):
+    if flags & bit:
+        start = raw.index(b"\0", start) + 1
+extra = open(boxes, "rb").read()
+text = zlib.decompressobj(-15).decompress(raw[start:]) + extra
+packer = zlib.compressobj(6, zlib.DEFLATED, -15)
+body = packer.compress(text) + packer.flush()
+trailer = struct.pack("<II", zlib.crc32(text), len(text) & 0xFFFFFFFF)
+header = raw[:4] + struct.pack("<I", struct.unpack("<I", raw[4:8])[0] + len(extra)) + raw[8:start]
+open(path, "wb").write(header + body + trailer)
+PACK
     else
-      cat "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+      cat "$out/in/ref.v.boxes" >> "$file"
     fi
   done
 fi
