@@ -109,4 +109,10 @@ export CORE_UTILIZATION = 35
 # the loader's next-read outputs, after a repair that aimed 10 ps and 0 ps past zero
 export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 30
+# The detailed routes still took up to 50 ps of hold back at those pins, so the routed design is
+# repaired once more on extracted wires and its touched nets are routed again. That repair aims
+# 5 ps past zero, since the final extraction sees the same wires.
+export POST_DETAIL_ROUTE_TCL = $(ROUTED_REPAIR_TCL)
+export ROUTED_HOLD_MARGIN = 5
+export ROUTED_SETUP_MARGIN = 5
 endif
