@@ -389,13 +389,13 @@ its unit.
      - 36.2 / 4.6
      - 0 / 0
      - yes
-   * - tme_fme (whole block, routes up to M9)
-     - 984,090
-     - 10
-     - 37.2 / 417.4
-     - -18.1 / -19.2
-     - 23 / 0
-     - not run
+   * - tme_fme (unit alone, routes up to M9)
+     - 969,834
+     - 5
+     - 179.9 / 398.0
+     - 61.3 / 12.4
+     - 0 / 0
+     - no answer in 3,000 s
 
 All units but tme_bi are of the small build.
 
@@ -460,10 +460,10 @@ columns stay.
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_hv, tme_mvp and tme_fme aim their hold repair 10 ps past zero before
-routing and tme_win 20 ps (``HOLD_SLACK_MARGIN``), because their routed wires
-took a few picoseconds of hold slack from short paths that met hold before
-routing. In tme_win these are inputs from ``rd_beat_i``, which missed hold by
+tme_hv and tme_mvp aim their hold repair 10 ps past zero before routing,
+tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because their routed
+wires took a few picoseconds of hold slack from short paths that met hold
+before routing. In tme_win these are inputs from ``rd_beat_i``, which missed hold by
 0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps. The hold repair
 after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
 the flow's own hold repair after it has no buffers left to spend. tme_hv was
@@ -484,6 +484,11 @@ laid out before that script took the margin.
      - 17,329 + 954
      - about 2.5 minutes at ``PNR_JOBS=3``
      - proved in 46 s, 2.1 GB, with the stages of its own synthesis
+   * - tme_fme
+     - 67,802 + 9,479, and 256 after routing
+     - about 55 minutes at ``PNR_JOBS=4``, with the machine shared
+     - no answer in 3,000 s (exit 2), 7.4 GB, with the stages of its own
+       synthesis
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
 buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
@@ -503,57 +508,94 @@ the 80/20 split of the window data. The layout adds 13,030 hold buffers after
 the clock tree and 1,071 after global routing, and ``make equiv UNIT=tme_win
 BUILD=small`` proves the routed netlist equal to the RTL in 17 seconds.
 
-tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 40 minutes
-and 6 GB) has no clean layout. Its slew violations came from routing
-congestion, not from long placed wires. Every east-west wire crosses the four
-macro column pairs, and with routes up to M7 only M6 runs that way above the
-macros. Global routing started with 288,579 tracks of overflow and ended with
-6,876, and the detailed router then took nets whose pins lie 23 um to 40 um
-apart around detours of 280 um to 570 um, driven by small gates (read-mux
-AO32 cells, filter adders and the loader's patch registers among them). That
-left 2,029 maximum-slew violations, and design-rule repair after global
-routing already left 191 drivers over the limit. With routes up to M9
-(``MAX_ROUTING_LAYER`` in ``syn/config.mk``) the first overflow falls to
-112,553 to 137,318 tracks, the repair after global routing finds 15 slew
-violations instead of 3,510, and the clock skew falls from 404 ps to 218 ps.
+tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 55 minutes
+and 6.3 GB) is laid out from the netlist of the unit alone, which
+``make synth-small SYNTH_TOP=tme_fme`` with ``DESIGN_NAME=tme_fme`` builds with
+219.1 ps of slack. Its layout meets setup and hold at both corners and the
+slew and capacitance limits, and every net is routed. The router still
+leaves 5 DRC violations (minimum step on M8), so the layout is not clean.
+
+The slew violations of earlier layouts came from routing congestion, not from
+long placed wires. Every east-west wire crosses the four macro column pairs,
+and with routes up to M7 only M6 runs that way above the macros. Global
+routing started with 288,579 tracks of overflow and ended with 6,876, and the
+detailed router then took nets whose pins lie 23 um to 40 um apart around
+detours of 280 um to 570 um, driven by small gates (read-mux AO32 cells,
+filter adders and the loader's patch registers among them). That left 2,029
+maximum-slew violations, and design-rule repair after global routing already
+left 191 drivers over the limit. With routes up to M9 (``MAX_ROUTING_LAYER``
+in ``syn/config.mk``) the first overflow falls to 112,553 to 137,318 tracks,
+the repair after global routing finds 15 slew violations instead of 3,510,
+and the clock skew falls from 404 ps to 218 ps.
 
 .. list-table:: tme_fme layouts with routes up to M9 (``make pnr UNIT=tme_fme BUILD=small``)
    :header-rows: 1
 
-   * - Netlist and repair margins
+   * - Netlist, RTL and repair
      - Router DRC
      - Setup WC / BC, ps
      - Hold WC / BC, ps
      - Slew / cap
-   * - Whole block, hold 30 ps, setup 30 ps
+   * - Unit alone, current RTL, repaired after routing
+     - 5 (minimum step on M8)
+     - 179.9 / 398.0
+     - 61.3 / 12.4
+     - 0 / 0
+   * - Unit alone, current RTL, no repair after routing
+     - 5 (minimum step on M8)
+     - 179.9 / 398.0
+     - 44.8 / -9.0
+     - 17 / 0
+   * - Whole block, RTL before the tile split
      - 10 (minimum step on M8)
      - 37.2 / 417.4
      - -18.1 / -19.2
      - 23 / 0
-   * - Unit alone (``SYNTH_TOP=tme_fme``), hold 30 ps, setup 30 ps
+   * - Unit alone, RTL before the tile split
      - 3
      - -17.0 / 287.9
      - 31.5 / -6.5
      - 72 / 0
 
-Before routes reached M9, this revision's RTL at 35% utilization and a hold
-margin of 10 ps left 0 router violations, setup 0.7 / 403.1 ps, hold
-35.0 / -20.5 ps and 2,029 / 10 slew and capacitance violations. Hold is now the
-open item. The repair after global routing aims 30 ps past zero, yet the
-detailed routes take 50 ps of it back, at the patch RAMs' enable and address
-pins (macro hold time 50 ps) and on the inputs from ``ref_rd_data_i`` to the
-loader's patch registers, whose clock arrives up to 329 ps after the edge. The
-worst setup path runs from the loader's done bits to ``ref_next_y_o`` or, in
-the unit-alone netlist, from ``ref_rd_data_i`` into the patch registers, and a
-setup margin of 30 ps only sometimes covers it. Register copies of the
-interpolator's start select and of the patch read select were tried on the
-way, because an earlier trace had pointed at them. They changed nothing in
-the congestion and cost the large build 31 ps at an unrelated filter register
-(``make synth-large`` -12.8 ps), so they are not in the RTL.
-``make equiv`` on a whole-block netlist of tme_fme (the trial with register
-copies) gave no answer in 2,400 s (exit 2), so its proof needs the unit-alone
-netlist with its stages, as tme_mvp has. No routed netlist of tme_fme has been checked for equivalence, because no
-layout meets its limits.
+Every layout in this table aims its hold and setup repairs 30 ps past zero
+before routing. The detailed routes still took up to 50 ps of hold back, at
+the patch RAMs' enable and address pins (macro hold time 50 ps) and on the
+inputs from ``ref_rd_data_i`` to the loader's patch registers, whose clock
+arrives up to 329 ps after the edge. The hold repair after the clock tree
+stops at its buffer budget (67,802 buffers) with 12.7 ps of its 30 ps aim
+reached, and the repair after global routing adds 9,479 more. Without a repair after
+routing, the current RTL misses hold by 9.0 ps at BC, from a patch RAM's read
+address register to the address pins of its macro, and 17 drivers exceed
+their slew limit.
+
+So tme_fme's routed design is repaired once more (``POST_DETAIL_ROUTE_TCL`` in
+its block of ``syn/config.mk``, see Layout in Team tools). The wires are
+extracted, slew, capacitance, hold and setup are repaired with 5 ps of margin,
+and the touched nets are routed again. One round was enough: 24 buffers and
+51 resized cells for 58 drivers near their slew limit, then 256 hold buffers
+and 316 resized cells for 12 hold endpoints. This adds about 5 minutes. The
+worst setup path still runs from the loader's done bits to ``ref_next_y_o``,
+and the worst hold path is now an interpolator register's loop through its
+enable. The repaired layout was continued from the global routes of the one
+without repair, with the same netlist and settings up to that point, and its
+detailed routing ended with the same 5 violations before the repair.
+
+The 5 DRC violations are minimum-step faults on M8 in two signal nets, and
+they lie in the same places with and without the repair. The router's own
+mending of its markers after the repair leaves them, and so did a trial that
+routed both nets again from scratch on a copy of the layout.
+
+Register copies of the interpolator's start select and of the patch read
+select were tried on the way, because an earlier trace had pointed at them.
+They changed nothing in the congestion and cost the large build 31 ps at an
+unrelated filter register (``make synth-large`` -12.8 ps), so they are not in
+the RTL. ``make equiv`` on a whole-block netlist of tme_fme (the trial with
+register copies) gave no answer in 2,400 s (exit 2), so its proof takes the
+unit-alone netlist with the stages of its synthesis, as tme_mvp's does.
+``make equiv UNIT=tme_fme BUILD=small`` with ``EQUIV_STAGES`` set to those
+stages ran on the routed netlists of both current layouts. Each ran out of its
+3,000 s budget with no answer (exit 2, 7.4 GB and 8.8 GB on one thread), so
+no routed netlist of tme_fme is yet proved equal to the RTL.
 
 Gate-level tests
 ----------------
