@@ -221,22 +221,26 @@ module tb_win_hv #(
     return ((bytes + 63) / 64) * 64 + 64 * int'($urandom_range(2));
   endfunction
 
-  // Memory: bytes past the row in a pitch are noise the design must ignore
-  function automatic byte picture_byte(const ref int pic[], input int stride, input int offset);
+  // Memory: bytes past the row in a pitch are noise the design must ignore. The picture is
+  // named by its number (0 for the source, 1 + lane for a reference) rather than passed, since
+  // the coverage model copies an array argument on every call.
+  function automatic byte picture_byte(int picture, int stride, int offset);
     int y = offset / stride;
     int x = (offset % stride) / bps;
+    int sample;
     if (x >= width || y >= height) return byte'(offset * 7 + 3);
-    if (bps == 1) return byte'(pic[y*width+x]);
-    if (offset % 2 == 0) return byte'(pic[y*width+x]);
-    return byte'({6'(offset), 2'(pic[y*width+x] >> 8)});
+    sample = (picture == 0) ? src_pic[y*width+x] : ref_pic[picture-1][y*width+x];
+    if (bps == 1) return byte'(sample);
+    if (offset % 2 == 0) return byte'(sample);
+    return byte'({6'(offset), 2'(sample >> 8)});
   endfunction
 
   function automatic byte memory_byte(logic [31:0] addr);
     int offset = int'(addr[27:0]);
     case (addr[31:28])
-      4'h1: return picture_byte(src_pic, src_stride, offset);
-      4'h2: return picture_byte(ref_pic[0], ref_stride[0], offset);
-      4'h3: return picture_byte(ref_pic[1], ref_stride[1], offset);
+      4'h1: return picture_byte(0, src_stride, offset);
+      4'h2: return picture_byte(1, ref_stride[0], offset);
+      4'h3: return picture_byte(2, ref_stride[1], offset);
       4'h4: begin
         if (offset / qp_stride < rows && offset % qp_stride < cols) begin
           return byte'(qp_map[(offset/qp_stride)*cols+offset%qp_stride]);
