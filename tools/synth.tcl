@@ -30,6 +30,14 @@ set read_args [list -top $top]
 foreach param $params {
   lappend read_args -parameter $param
 }
+
+# SYNTH_BLACKBOXES names modules that stay instances with no body, such as the engines of tme_tile2
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend read_args -blackbox $module
+  }
+}
+
 # Units stay modules of their own at the top level, for the unit table and the unit layouts.
 # Each is built in place with the timing of the whole design.
 set units {tme_regs tme_rd tme_win tme_hv tme_sad tme_seq tme_mvp tme_fme tme_bi tme_out}
