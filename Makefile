@@ -34,8 +34,7 @@ endef
 
 lint: $(addprefix lint-,$(BUILDS))
 elab: $(addprefix elab-,$(BUILDS))
-# The tile build and tme_tile2 are not yet synthesized (see the known issues of the README)
-synth: synth-small synth-large
+synth: synth-small synth-large synth-tile synth-tile2
 
 lint-%:
 	@for item in $(call tops,$*) $(RAM_CHECKS); do \
@@ -83,11 +82,16 @@ mutants:
 	dv/mutants/run.py --build-hook $(SIM_BUILD) --test-hook $(SIM_TEST) -o $(OUT)/mutants \
 	  $(if $(filter ci,$(MUTANTS)),--ci)
 
-# Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top
+# Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top, and
+# SYNTH_BLACKBOXES names modules that are left as instances without a body
 synth-%:
 	rm -rf $(OUT)/synth/$* && mkdir -p $(OUT)/synth/$*
 	$(SYNTH) $(or $(SYNTH_TOP),$(call top_of,$*)) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
 	  2>&1 | tee $(OUT)/synth/$*/synth.log
+
+# Two whole engines need about twice the memory of the large build, more than the machine has, so
+# tme_tile2 is built around its engines as black boxes and make synth-tile builds the engine itself
+synth-tile2: export SYNTH_BLACKBOXES ?= tme_top_tile
 
 # Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
 # first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. The large
