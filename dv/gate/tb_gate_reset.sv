@@ -6,6 +6,9 @@ module tb_gate_reset;
 `ifdef TME_BUILD_LARGE
   typedef axi256_req_t axi_req_t;
   typedef axi256_rsp_t axi_rsp_t;
+`elsif TME_BUILD_TILE
+  typedef axi256_req_t axi_req_t;
+  typedef axi256_rsp_t axi_rsp_t;
 `else
   typedef axi128_req_t axi_req_t;
   typedef axi128_rsp_t axi_rsp_t;
@@ -30,7 +33,19 @@ module tb_gate_reset;
 
   always #HalfPeriod clk = ~clk;
 
-`ifdef TME_BUILD_LARGE
+`ifdef TME_BUILD_TILE
+  tme_top_tile dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .rec_req_o(rec_req),
+      .rec_rsp_i(rec_rsp),
+      .irq_o(irq)
+  );
+`elsif TME_BUILD_LARGE
   tme_top_large dut (
       .clk_i(clk),
       .rst_ni(rst_n),
