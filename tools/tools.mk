@@ -10,6 +10,7 @@ ELAB = gatesyn lint --rules chip --no-latches \
 SIM_TEST := tools/sim.sh
 SIM_BUILD := tools/sim_build.sh
 SYNTH = gatesyn tools/synth.tcl
+TIME_NETLISTS = gatesyn tools/time_netlists.tcl
 
 # Layout runs the stock OpenROAD flow with the router in place of openroad
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
