@@ -90,8 +90,9 @@ synth-%:
 	$(SYNTH) $(or $(SYNTH_TOP),$(call top_of,$*)) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
 	  2>&1 | tee $(OUT)/synth/$*/synth.log
 
-# Two whole engines need about twice the memory of the large build, more than the machine has, so
-# tme_tile2 is built around its engines as black boxes and make synth-tile builds the engine itself
+# Two whole engines would need about twice the memory of the large build, which a shared machine
+# cannot spare, so tme_tile2 is built around its engines as black boxes and make synth-tile builds
+# the engine itself
 synth-tile2: export SYNTH_BLACKBOXES ?= tme_top_tile
 
 # Timing of tme_tile2 as a whole from the netlists of make synth-tile2 and make synth-tile, with
