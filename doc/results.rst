@@ -1,8 +1,12 @@
 Tealby-ME implementation results
 ================================
 
-Both builds are synthesized as whole blocks at the ASAP7 slow corner for
-384 MHz (2,604 ps), with every unit kept as a module of its own. The layout is
+The small, large and tile builds are synthesized as whole blocks at the ASAP7
+slow corner for 384 MHz (2,604 ps), with every unit kept as a module of its
+own. tme_tile2 is synthesized around its two engines, which are the tile
+build's netlist, and then timed as a whole with that netlist in place of
+each engine. The tile build's synthesis and the timing of tme_tile2 as a
+whole have not run yet (see the README's known issues). The layout is
 made unit by unit from each unit's module in that netlist, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
 below are those of the current RTL, and each names the make target that
@@ -102,75 +106,75 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,147
-     - 4,114
-     - 6,172
+     - 23,787
+     - 4,225
+     - 6,353
      - 1
      - 8,192
    * - tme_rd
-     - 24,758
-     - 4,117
+     - 24,642
+     - 4,097
      - 6,403
      - 2
      - 16,384
    * - tme_win
-     - 408,505
-     - 170,767
-     - 21,144
+     - 396,915
+     - 170,285
+     - 21,289
      - 1,584
      - 2,802,688
    * - tme_hv
-     - 244,564
-     - 112,198
-     - 43,490
+     - 240,638
+     - 112,227
+     - 43,608
      - 1,084
      - 1,842,688
    * - tme_sad
      - 92,434
-     - 12,242
+     - 12,243
      - 9,844
      - 0
      - 0
    * - tme_seq
-     - 7,836
-     - 1,069
-     - 1,336
+     - 7,787
+     - 1,064
+     - 1,344
      - 0
      - 0
    * - tme_mvp
-     - 310,823
-     - 51,935
-     - 72,098
+     - 308,166
+     - 51,729
+     - 72,114
      - 28
      - 229,376
    * - tme_fme
-     - 2,012,217
-     - 393,614
-     - 254,164
+     - 1,998,449
+     - 392,525
+     - 254,206
      - 434
      - 1,916,928
    * - tme_bi
-     - 142,409
-     - 24,956
+     - 142,337
+     - 24,924
      - 36,352
      - 8
      - 32,768
    * - tme_out
-     - 12,695
-     - 2,001
-     - 3,295
+     - 12,744
+     - 2,005
+     - 3,298
      - 0
      - 0
    * - top glue
-     - 6,846
-     - 982
-     - 1,826
+     - 6,895
+     - 985
+     - 1,834
      - 0
      - 0
    * - Total
-     - 3,286,234
-     - 777,996
-     - 456,124
+     - 3,254,794
+     - 776,308
+     - 456,645
      - 3,141
      - 6,849,024
 
@@ -183,28 +187,53 @@ estimated by fan-out.
    * - Build
      - Worst setup slack, ps
      - Worst endpoint
+     - Cells
      - Run
      - Measured by
    * - Small
      - +91.4
      - interpolator's vertical pass in a refinement slot (``tme_fme``)
+     - 582,838
      - 162 s of CPU time, 1.8 GB
      - ``make synth-small``
    * - Large
-     - +18.7
+     - +1.8
      - interpolator's vertical pass in a refinement slot (``tme_fme``)
-     - 1,059 s of CPU time, 11.0 GB
+     - 3,254,794
+     - 1,862 s of CPU time, 21 minutes, 10.6 GB
      - ``make synth-large``
+   * - tme_tile2, its own logic with the engines as black boxes
+     - +766.8
+     - response select register to ``apb_rsp_o``
+     - 44
+     - 0.35 s of CPU time, 82 MB
+     - ``make synth-tile2``
 
 Synthesis's own estimate of the layout, with the clock tree and the buffers
 that repair will add, meets the clock with 379 ps to spare in the small build
-and 330 ps in the large one. The SATD block of each refinement slot registers
+and 245 ps in the large one. The large build's margin before repair fell
+from +18.7 ps before the tile split to +1.8 ps, at the same kind of
+endpoint. The SATD block of each refinement slot registers
 the 4-point transforms of the rows apart from those of the columns, because
 the residual, its clip and all four butterfly levels of a 4x4 transform did
 not fit in one cycle behind the interpolator's output in the large build.
 ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M cells), and its
 eight interpolators make up about half of it. Because of its peak memory, the
-large run must have no other large job beside it.
+large run must have no other large job beside it, and neither must the tile
+build's run.
+
+tme_tile2 holds two engines of the tile build, so a synthesis of the whole
+would need about twice the memory of the large build's run (10.6 GB), which
+a machine shared with layouts cannot spare. We synthesize it with both engines as black boxes
+(``make synth-tile2``), which builds only the block's own logic: the APB
+address decode, the register that remembers the addressed engine, the
+response multiplexer and the OR of the two interrupts. The AXI and record
+ports pass straight through. Synthesis has no timing of an engine at its
+pins, so ``make time-tile2`` then reads the block's netlist together with the
+tile build's netlist for both engines and times the whole as it stands,
+without building anything again. Only PSEL passes through logic of the block
+on its way into an engine (two gates of the decode), and only the response
+and the interrupt on their way out.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
@@ -558,10 +587,11 @@ layout meets its limits.
 Gate-level tests
 ----------------
 
-``make gate`` simulates the netlists of the latest ``make synth`` of both
-builds, with every register and memory starting unknown. The reset test holds
-every input of the block asking for a transfer during reset and then checks
-the APB, AXI and record ports and the interrupt. In reset, PREADY, every VALID
+``make gate`` simulates the netlists of the latest ``make synth`` of the
+small, large and tile builds, with every register and memory starting
+unknown. The reset test holds every input of the block asking for a transfer
+during reset and then checks the APB, AXI and record ports and the
+interrupt. In reset, PREADY, every VALID
 and READY and ``irq_o`` must be low. After reset, RREADY and BREADY must be
 high, nothing may be offered while no job is pushed, and the first APB reads
 (ID, and an address outside the map with PSLVERR) must be answered in the
@@ -569,7 +599,10 @@ first cycles. WLAST, TLAST and PSLVERR must be known throughout. The large
 build runs ``top_apb_first_cycle`` rather than the basic sizes, because its
 netlist simulates far more slowly. That test resets the block three times,
 serves an APB access in the first cycle after each reset and runs a single
-picture of two CTUs.
+picture of two CTUs. The tile build runs the reset test alone.
+
+The run times are wall times on a machine shared with layouts and other
+simulations, so they vary with its load by a factor of two either way.
 
 .. list-table:: Gate-level results of the current netlists (``make gate``)
    :header-rows: 1
@@ -581,19 +614,23 @@ picture of two CTUs.
    * - ``gate_reset_small``
      - small
      - pass
-     - 4 seconds
+     - 22 seconds
    * - ``gate_basic_sizes_small`` (``top_basic_sizes`` against the model)
      - small
      - pass
-     - 222 seconds
+     - 459 seconds
    * - ``gate_reset_large``
      - large
      - pass
-     - 23 seconds
+     - 26 seconds
    * - ``gate_apb_first_cycle_large`` (``top_apb_first_cycle`` against the model)
      - large
      - pass
-     - 181 seconds
+     - 98 seconds
+   * - ``gate_reset_tile``
+     - tile
+     - not run, as the tile build is not synthesized yet
+     - (none)
 
 Elaboration warnings
 --------------------
