@@ -5,8 +5,8 @@ The small, large and tile builds are synthesized as whole blocks at the ASAP7
 slow corner for 384 MHz (2,604 ps), with every unit kept as a module of its
 own. tme_tile2 is synthesized around its two engines, which are the tile
 build's netlist, and then timed as a whole with that netlist in place of
-each engine. The tile build's synthesis and the timing of tme_tile2 as a
-whole have not run yet (see the README's known issues). The layout is
+each engine. The timing of tme_tile2 as a whole has not run yet (see the
+README's known issues). The layout is
 made unit by unit from each unit's module in that netlist, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
 below are those of the current RTL, and each names the make target that
@@ -178,6 +178,88 @@ counted together.
      - 3,141
      - 6,849,024
 
+.. list-table:: Tile build by unit (``make synth-tile``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area, um2
+     - Registers
+     - Macros
+     - Macro bits
+   * - tme_regs
+     - 24,124
+     - 4,234
+     - 6,353
+     - 1
+     - 8,192
+   * - tme_rd
+     - 24,500
+     - 4,106
+     - 6,403
+     - 2
+     - 16,384
+   * - tme_win
+     - 490,026
+     - 224,488
+     - 26,072
+     - 2,136
+     - 3,791,872
+   * - tme_hv
+     - 261,488
+     - 124,913
+     - 45,004
+     - 1,240
+     - 2,092,288
+   * - tme_sad
+     - 92,434
+     - 12,243
+     - 9,844
+     - 0
+     - 0
+   * - tme_seq
+     - 7,744
+     - 1,063
+     - 1,344
+     - 0
+     - 0
+   * - tme_mvp
+     - 309,031
+     - 51,787
+     - 72,114
+     - 28
+     - 229,376
+   * - tme_fme
+     - 2,002,816
+     - 392,964
+     - 254,206
+     - 434
+     - 1,916,928
+   * - tme_bi
+     - 141,658
+     - 24,926
+     - 36,436
+     - 8
+     - 32,768
+   * - tme_out
+     - 12,751
+     - 2,004
+     - 3,298
+     - 0
+     - 0
+   * - top glue
+     - 6,905
+     - 987
+     - 1,834
+     - 0
+     - 0
+   * - Total
+     - 3,373,477
+     - 843,714
+     - 462,908
+     - 3,849
+     - 8,087,808
+
 The slacks below are taken before layout repair, with an ideal clock and wires
 estimated by fan-out.
 
@@ -202,6 +284,12 @@ estimated by fan-out.
      - 3,254,794
      - 1,862 s of CPU time, 21 minutes, 10.6 GB
      - ``make synth-large``
+   * - Tile
+     - -40.2
+     - interpolator's vertical pass in a refinement slot (``tme_fme``)
+     - 3,373,477
+     - 1,908 s of CPU time, 17 minutes, 10.9 GB
+     - ``make synth-tile``
    * - tme_tile2, its own logic with the engines as black boxes
      - +766.8
      - response select register to ``apb_rsp_o``
@@ -210,10 +298,25 @@ estimated by fan-out.
      - ``make synth-tile2``
 
 Synthesis's own estimate of the layout, with the clock tree and the buffers
-that repair will add, meets the clock with 379 ps to spare in the small build
-and 245 ps in the large one. The large build's margin before repair fell
-from +18.7 ps before the tile split to +1.8 ps, at the same kind of
-endpoint. The SATD block of each refinement slot registers
+that repair will add, meets the clock with 379 ps to spare in the small
+build, 245 ps in the large one and 115 ps in the tile build. The large
+build's margin before repair fell from +18.7 ps before the tile split to
++1.8 ps, at the same kind of endpoint.
+
+The tile build misses the clock before repair at three endpoints, with a
+total of -80.5 ps. Two are bits of one interpolator's vertical pass
+(-40.2 ps and -24.1 ps), and the third is the reservation count of tme_rd
+behind the AXI read response (``axi_rsp_i`` to ``reserved_q[6]``,
+-16.1 ps), whose path runs through two enables with fan-outs of 52 and 47
+that synthesis leaves to layout to buffer. The tile build differs from the
+large build only in its ring slots (11 full-precision and 8 H slots per
+lane against 8 and 6), which add 93,000 cells to tme_win and 21,000 to
+tme_hv. tme_fme and tme_rd are the same RTL with the same configuration in
+both builds, so these three paths are the spread between two syntheses of
+the same logic, which the large build's +1.8 ps leaves no room for. The
+tile build is not signed off until they meet.
+
+The SATD block of each refinement slot registers
 the 4-point transforms of the rows apart from those of the columns, because
 the residual, its clip and all four butterfly levels of a 4x4 transform did
 not fit in one cycle behind the interpolator's output in the large build.
@@ -629,8 +732,8 @@ simulations, so they vary with its load by a factor of two either way.
      - 98 seconds
    * - ``gate_reset_tile``
      - tile
-     - not run, as the tile build is not synthesized yet
-     - (none)
+     - pass
+     - 17 seconds
 
 Elaboration warnings
 --------------------
