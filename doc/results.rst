@@ -5,7 +5,7 @@ The small, large and tile builds are synthesized as whole blocks at the ASAP7
 slow corner for 384 MHz (2,604 ps), with every unit kept as a module of its
 own. tme_tile2 is synthesized around its two engines, which are the tile
 build's netlist, and then timed as a whole with that netlist in place of
-each engine. The timing of tme_tile2 as a whole has not run yet (see the
+each engine. The timing of tme_tile2 as a whole has not completed yet (see the
 README's known issues). The layout is
 made unit by unit from each unit's module in that netlist, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
@@ -334,7 +334,10 @@ response multiplexer and the OR of the two interrupts. The AXI and record
 ports pass straight through. Synthesis has no timing of an engine at its
 pins, so ``make time-tile2`` then reads the block's netlist together with the
 tile build's netlist for both engines and times the whole as it stands,
-without building anything again. Only PSEL passes through logic of the block
+without building anything again. That run needs more memory than the
+syntheses. It held 17.0 GB after six minutes, still reading the netlists,
+and was stopped so as not to take the memory of the other jobs on the
+machine, so it has no figures yet. Only PSEL passes through logic of the block
 on its way into an engine (two gates of the decode), and only the response
 and the interrupt on their way out.
 
