@@ -34,7 +34,6 @@ endef
 
 elab: $(addprefix elab-,$(BUILDS))
 synth: synth-small synth-large synth-tile synth-tile2
-	$(MAKE) time-tile2 OUT=$(OUT)
 
 # The builds are checked side by side, and the RAM wrappers once, since every build takes them from
 # the common list. The tile build is checked within tme_tile2, which places the tile build's top
@@ -107,14 +106,6 @@ synth-%:
 # cannot spare, so tme_tile2 is built around its engines as black boxes and make synth-tile builds
 # the engine itself
 synth-tile2: export SYNTH_BLACKBOXES ?= tme_top_tile
-
-# Timing of tme_tile2 as a whole from the netlists of make synth-tile2 and make synth-tile, with
-# the tile build's netlist in place of both engines
-.PHONY: time-tile2
-time-tile2:
-	rm -rf $(OUT)/synth/tile2/whole && mkdir -p $(OUT)/synth/tile2/whole
-	$(TIME_NETLISTS) tme_tile2 syn/tme.sdc $(OUT)/synth/tile2/whole $(OUT)/synth/tile2/netlist.v \
-	  $(OUT)/synth/tile/netlist.v 2>&1 | tee $(OUT)/synth/tile2/whole/timing.log
 
 # Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
 # first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. The large

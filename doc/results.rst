@@ -332,14 +332,12 @@ a machine shared with layouts cannot spare. We synthesize it with both engines a
 address decode, the register that remembers the addressed engine, the
 response multiplexer and the OR of the two interrupts. The AXI and record
 ports pass straight through. Synthesis has no timing of an engine at its
-pins, so ``make time-tile2`` then reads the block's netlist together with the
-tile build's netlist for both engines and times the whole as it stands,
-without building anything again. That run needs more memory than the
-syntheses. It held 17.0 GB after six minutes, still reading the netlists,
-and was stopped so as not to take the memory of the other jobs on the
-machine, so it has no figures yet. Only PSEL passes through logic of the block
-on its way into an engine (two gates of the decode), and only the response
-and the interrupt on their way out.
+pins, so the paths through the block into and out of an engine are not timed
+as a whole. Only PSEL passes through logic of the block on its way into an
+engine (two gates of the decode), and only the response and the interrupt on
+their way out. A timing of the block with the tile build's netlist in both
+engines held 17.0 GB after six minutes, still reading the netlists, and was
+stopped, so it has no figures.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
