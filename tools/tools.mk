@@ -10,7 +10,6 @@ ELAB = gatesyn lint --rules chip --no-latches \
 SIM_TEST := tools/sim.sh
 SIM_BUILD := tools/sim_build.sh
 SYNTH = gatesyn tools/synth.tcl
-TIME_NETLISTS = gatesyn tools/time_netlists.tcl
 
 # Layout runs the stock OpenROAD flow with the router in place of openroad. ROUTED_REPAIR_TCL is
 # the router's repair after detailed routing, which a unit's block of syn/config.mk may hook in.
