@@ -3,11 +3,9 @@ Tealby-ME implementation results
 
 The small, large and tile builds are synthesized as whole blocks at the ASAP7
 slow corner for 384 MHz (2,604 ps), with every unit kept as a module of its
-own. tme_tile2 is synthesized around its two engines, which are the tile
-build's netlist, and then timed as a whole with that netlist in place of
-each engine. The timing of tme_tile2 as a whole has not completed yet (see the
-README's known issues). The layout is
-made unit by unit from each unit's module in that netlist, with one config
+own. tme_tile2 is synthesized around its two engines, whose netlist is the
+tile build's. The layout is made unit by unit from each unit's module in the
+small build's netlist, or from the unit synthesized alone, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
 below are those of the current RTL, and each names the make target that
 measured it. The throughput and accuracy figures are given in the README.
@@ -29,69 +27,69 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 22,341
-     - 3,991
-     - 6,157
+     - 23,202
+     - 4,123
+     - 6,338
      - 1
      - 8,192
    * - tme_rd
-     - 24,335
-     - 4,064
+     - 24,110
+     - 4,057
      - 6,275
      - 2
      - 16,384
    * - tme_win
-     - 44,424
-     - 41,597
-     - 9,155
+     - 45,251
+     - 41,713
+     - 9,253
      - 20
      - 851,968
    * - tme_hv
-     - 102,106
-     - 40,681
-     - 19,884
+     - 101,588
+     - 40,706
+     - 19,935
      - 356
      - 603,008
    * - tme_sad
-     - 15,405
-     - 2,081
+     - 15,435
+     - 2,082
      - 2,274
      - 0
      - 0
    * - tme_seq
-     - 3,818
-     - 526
-     - 668
+     - 3,869
+     - 531
+     - 672
      - 0
      - 0
    * - tme_mvp
-     - 75,058
-     - 13,417
-     - 16,812
+     - 74,917
+     - 13,460
+     - 16,820
      - 10
      - 81,920
    * - tme_fme
-     - 280,770
-     - 60,975
-     - 37,842
+     - 281,018
+     - 60,963
+     - 37,851
      - 73
      - 598,016
    * - tme_out
-     - 9,447
-     - 1,488
-     - 2,502
+     - 9,460
+     - 1,494
+     - 2,505
      - 0
      - 0
    * - top glue
-     - 5,134
-     - 744
-     - 1,416
+     - 5,142
+     - 747
+     - 1,424
      - 0
      - 0
    * - Total
-     - 582,838
-     - 169,565
-     - 102,985
+     - 583,992
+     - 169,876
+     - 103,347
      - 462
      - 2,159,488
 
@@ -273,10 +271,10 @@ estimated by fan-out.
      - Run
      - Measured by
    * - Small
-     - +91.4
+     - +114.7
      - interpolator's vertical pass in a refinement slot (``tme_fme``)
-     - 582,838
-     - 162 s of CPU time, 1.8 GB
+     - 583,992
+     - 257 s of CPU time, 2.2 GB
      - ``make synth-small``
    * - Large
      - +1.8
@@ -453,7 +451,11 @@ before and after the split, and every one had changed, including tme_rd,
 tme_seq and tme_sad, whose RTL did not. These three were therefore laid out
 and proved again, and no earlier layout of the small build stands. tme_bi,
 synthesized alone with ``make synth-large SYNTH_TOP=tme_bi``, had changed in
-the same way and was laid out and proved again too.
+the same way and was laid out and proved again too. The small build's units
+were cut from a synthesis run (+116.4 ps) made before the ring checks of
+tme_win and tme_hv were fenced off from synthesis. Those checks drive no
+output, and ``make equiv`` of tme_win and tme_hv proves their routed netlists
+equal to the current RTL.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
