@@ -420,3 +420,34 @@ task test_tile_ring_wait();
              job.ctus());
   end
 endtask
+
+// Tiles whose last column or row is partial: a picture of 584x136, whose last CTU column is 8
+// samples wide and last CTU row 8 rows high, split into one-column tiles at both picture edges, a
+// two-column tile and a wide tile inside it. A second frame reads the first frame's field.
+task test_tile_partial_edges();
+  tme_program starts;
+  tme_job frame[2];
+  write_lambda_table();
+  starts.push_back(step(SrcSpatial, 2, 2, 2, 0));
+  starts.push_back(step(SrcMvp, 2, 2, 2, 0, 1, 1));
+  starts.push_back(step(SrcTemporal, 1, 1, 1, 0));
+  starts.push_back(step(SrcPrior, 1, 1, 1, 0, 0, 0, 1));
+  write_program(0, starts);
+  for (int f = 0; f < 2; f++) begin
+    tme_job tiles[4];
+    frame[f] = new_job(584, 136);
+    if (f == 1) begin
+      frame[f].temporal = 1;
+      frame[f].tscale[0] = 192;
+      frame[f].fin_base = frame[0].fout_base;
+      frame[f].fin_stride = frame[0].fout_stride;
+    end
+    fill_moving(frame[f], 20, 3);
+    if (TbCfg.Lanes == 2) add_second_reference(frame[f], 8);
+    tiles[0] = tile_of(frame[f], 0, 1);
+    tiles[1] = tile_of(frame[f], 1, 2);
+    tiles[2] = tile_of(frame[f], 3, 6);
+    tiles[3] = tile_of(frame[f], 9, 0);
+    foreach (tiles[i]) run_job(tiles[i]);
+  end
+endtask
