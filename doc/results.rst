@@ -854,30 +854,27 @@ that is not hit fails the run.
      - Large
      - Target
    * - RTL lines
-     - 98.7% (4,181 of 4,235)
-     - 99.4% (4,560 of 4,589)
+     - 98.8% (4,335 of 4,389)
+     - 99.4% (4,695 of 4,724)
      - 90%
    * - RTL branch points
-     - 96.6% (9,391 of 9,723)
-     - 98.1% (11,205 of 11,421)
+     - 96.9% (11,763 of 12,135)
+     - 98.0% (18,402 of 18,780)
      - 90%
    * - Cover points hit
-     - 24 of 24
-     - 33 of 33
+     - 28 of 28
+     - 37 of 37
      - all
 
-The table is of the revision before the tile split. On the tile split, ``make
-coverage`` found 98.8% of lines (4,316 of 4,370) and 96.7% of branch points
-(11,736 of 12,131) in the small build, and 99.4% (4,695 of 4,724) and 98.1%
-(13,391 of 13,655) in the large build, with all 28 and 37 cover points hit.
-That run lacks the window unit's three tile tests, which had not finished, and
-its H/V unit tests were run again after their testbench was fixed to parse in
-Verilator. The lines of tme_tile2 itself were counted in no build then. They
-are now counted in the small build from the block's unit testbench, which
-places it over two stub engines (``tile2_unit`` and ``tile2_unit_2``). Those
-two tests alone hit all 19 lines and all 4 branch points of tme_tile2, and
-their model builds in 42 s of CPU time. The figures above do not yet include
-them.
+The figures are those of the run in ``.ci/run`` on this revision. The lines
+of tme_tile2 itself are counted in the small build from the block's unit
+testbench, which places it over two stub engines (``tile2_unit`` and
+``tile2_unit_2``), and those two tests hit all 19 lines and all 4 branch
+points of tme_tile2. On the lines that the tile split changed, every line is
+hit, and the branch points missed are the clamp of a refinement patch at
+column 8191 (``tme_fme_load``), the clamp to the last strip in
+``tme_hv_addr``, one branch of ``tme_win_strips`` in the small build, and the
+slot check of ``tme_win_ring``, which only simulation runs.
 
 The list leaves out some tests of ``dv/tests.list``, each with its reason in
 ``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
@@ -1004,9 +1001,11 @@ measured the lane only on a machine busy with other work (a load average of 30
 to 45 on eight cores), beside the revision without the new rows and with four
 jobs each. It took 788 s against 781 s. In both runs M30 and M37 reached the
 300 s wall-clock limit of a run, which the lane counts as a failure. Their
-faults leave the testbench waiting until its own time limit, and run alone on
-the same machine (``dv/mutants/run.py`` with the two ids and a longer limit)
-they were killed after 106 s and 84 s.
+faults left the testbench waiting until its own time limit, 10 and 20 million
+cycles on. The output and bi-prediction testbenches now bound every CTU at
+four times its mean cycles, worked out from the job's own settings, which
+kills M30 at cycle 4,440 and M37 at cycle 4,897. With that, the lane took
+251 s in ``.ci/run`` beside the other two lanes.
 
 CI run time
 -----------
@@ -1020,16 +1019,13 @@ test`` fails after 1,800 s and a proof after 900 s of wall time. It therefore
 gets the cores mostly after the tests have ended and is the last lane to
 finish.
 
-On a clean clone with an empty HOME, on a machine of eight cores with one
-layout beside it at the lowest priority, the run took 1,192 s (20 minutes) of
-wall time and 8,481 s of CPU time, with every target passing. The requirements
-aim at half an hour for CI, and we aim at about 20 minutes to leave margin for
-a slower machine. The table gives that run, on the revision before the routing
-change of tme_fme. On the current revision, which adds one test, lint took
-95 s, elaboration 5 s, the tests 1,047 s (6,789 s of CPU time, 185 passed and
-the three listed failures), the proofs 600 s (23 of 23) and the mutants 275 s,
-all passing, on the same machine alone. Its coverage lane had not finished when
-this was written.
+On a clean clone with an empty HOME, on a machine of eight cores with nothing
+else running, the run of this revision took 3,062 s (51 minutes) of wall time
+and 22,035 s of CPU time, with every target passing. The requirements aim at
+half an hour for CI, which this misses. Even with every core busy from start
+to end, the CPU time alone would take 46 minutes. The run before the tile
+split took 1,192 s and 8,481 s of CPU time on the same machine with a layout
+beside it.
 
 .. list-table:: Targets of ``.ci/run``
    :header-rows: 1
@@ -1038,23 +1034,28 @@ this was written.
      - Wall time
      - CPU time
    * - ``make lint``
-     - 78 s
-     - 55 s
+     - 166 s
+     - 186 s
    * - ``make elab``
-     - 3 s
-     - 3 s
+     - 11 s
+     - 11 s
    * - ``make test``
-     - 660 s
-     - 3,891 s
+     - 1,438 s
+     - 9,431 s
    * - ``make coverage``
-     - 1,176 s
-     - 3,382 s
+     - 3,055 s
+     - 10,551 s
    * - ``make formal``
-     - 400 s
-     - 897 s
+     - 502 s
+     - 1,400 s
    * - ``make mutants MUTANTS=ci``
-     - 209 s
-     - 237 s
+     - 251 s
+     - 447 s
+
+``make test`` ran 237 lines, 233 passing and the four listed failures.
+Coverage built 27 models in 5,570 s of CPU time, and its large-build model
+took 1,712 s of wall time at the lane's lower priority, so the large build's
+coverage tests started after 29 minutes.
 
 The simulator runs each test on one thread, the long runs marked ``+long``
 too, which start first. Its default thread counts spent up to twice the CPU
