@@ -655,6 +655,11 @@ halves are added. The pick depends on the sign of the region's offset, and its
 select reaches every sample, which left too little of the cycle for the filter
 taps behind it.
 
+The vertical pass registers four sums of two taps each and adds them in the
+next stage, where the result returns to 14 bits. Two sums of four taps had
+only a few picoseconds to spare in the large build and missed the clock in the
+tile build.
+
 The SATD block registers the 4-point transforms of the rows apart from those
 of the columns, because the residual, its clip and all four butterfly levels
 of the 4x4 transforms did not fit in one cycle behind the interpolator's

@@ -70,7 +70,7 @@ module tme_fme_interp
 
   // Window pick and half sum
   logic                                   valid_h_q;
-  logic   [           1:0]                frac_y_q;
+  (* keep *)logic   [ BlockSide-1:0][          1:0] frac_y_q;
   inter_t [WindowSide-1:0][BlockSide-1:0] horizontal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,7 +83,9 @@ module tme_fme_interp
 
   always_ff @(posedge clk_i) begin
     if (valid_hh_q) begin
-      frac_y_q <= frac_y_hh_q;
+      for (int row = 0; row < BlockSide; row++) begin
+        frac_y_q[row] <= frac_y_hh_q;
+      end
       for (int row = 0; row < WindowSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
           logic [Halves-1:0][17:0] halves;
@@ -103,17 +105,26 @@ module tme_fme_interp
     end
   end
 
-  // Vertical pass in two halves, then back to 14-bit precision
+  // Vertical pass in four registered quarters of two taps each. Four-tap halves missed the clock
+  // in the tile build. The horizontal sums lie in [-6138, 22506], so the outer quarters (taps 0-1
+  // and 6-7, coefficients up to 4) stay within 18 bits and the inner ones (up to 64) within 22.
+  // Every row takes its own kept copy of the vertical phase, so no one register drives all 256
+  // quarter filters.
+  localparam int unsigned Quarters = 4;
+
+  typedef logic signed [17:0] outer_t;
+  typedef logic signed [21:0] inner_t;
   typedef logic signed [23:0] column_t;
 
-  logic                                               valid_vh_q;
-  column_t [BlockSide-1:0][BlockSide-1:0][Halves-1:0] vertical_half_q;
+  logic                                       valid_vq_q;
+  outer_t [BlockSide-1:0][BlockSide-1:0][1:0] outer_q;
+  inner_t [BlockSide-1:0][BlockSide-1:0][1:0] inner_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_vh_q <= 1'b0;
+      valid_vq_q <= 1'b0;
     end else begin
-      valid_vh_q <= valid_h_q;
+      valid_vq_q <= valid_h_q;
     end
   end
 
@@ -121,19 +132,25 @@ module tme_fme_interp
     if (valid_h_q) begin
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
-          for (int half = 0; half < Halves; half++) begin
+          for (int quarter = 0; quarter < Quarters; quarter++) begin
             logic signed [Taps-1:0][17:0] samples;
             samples = '0;
-            for (int tap = half * Taps / 2; tap < (half + 1) * Taps / 2; tap++) begin
+            for (int tap = quarter * 2; tap < quarter * 2 + 2; tap++) begin
               samples[tap] = horizontal_q[row+tap][col];
             end
-            vertical_half_q[row][col][half] <= luma_filter(frac_y_q, samples);
+            case (quarter)
+              0: outer_q[row][col][0] <= outer_t'(luma_filter(frac_y_q[row], samples));
+              1: inner_q[row][col][0] <= inner_t'(luma_filter(frac_y_q[row], samples));
+              2: inner_q[row][col][1] <= inner_t'(luma_filter(frac_y_q[row], samples));
+              default: outer_q[row][col][1] <= outer_t'(luma_filter(frac_y_q[row], samples));
+            endcase
           end
         end
       end
     end
   end
 
+  // Quarter sum, back to 14-bit precision
   logic                                             valid_v_q;
   logic signed [BlockSide-1:0][BlockSide-1:0][17:0] vertical_q;
 
@@ -141,16 +158,17 @@ module tme_fme_interp
     if (!rst_ni) begin
       valid_v_q <= 1'b0;
     end else begin
-      valid_v_q <= valid_vh_q;
+      valid_v_q <= valid_vq_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_vh_q) begin
+    if (valid_vq_q) begin
       for (int row = 0; row < BlockSide; row++) begin
         for (int col = 0; col < BlockSide; col++) begin
           column_t sum;
-          sum = vertical_half_q[row][col][0] + vertical_half_q[row][col][1];
+          sum = column_t'(outer_q[row][col][0]) + column_t'(inner_q[row][col][0]) +
+              column_t'(inner_q[row][col][1]) + column_t'(outer_q[row][col][1]);
           vertical_q[row][col] <= 18'(sum >>> 6);
         end
       end
