@@ -361,7 +361,10 @@ module tb_rd #(
            ));
     end else if (want_report) begin
       stream_ok = err.stream == want_err.stream;
-      if (want_qp < 0) stream_ok = err.stream inside {ErrSource, ErrQp};
+      // An AR held through a drop has no expected request, so on ID 0 either stream will do
+      if (want_qp < 0 && want_err.stream inside {ErrSource, ErrQp}) begin
+        stream_ok = err.stream inside {ErrSource, ErrQp};
+      end
       if (!stream_ok || err.addr !== want_err.addr || err.resp !== want_err.resp) begin
         fail($sformatf(
              "burst at %h: report stream %0d address %h response %0d, want stream %0d response %0d",
