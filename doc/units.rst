@@ -135,6 +135,12 @@ entries and strips a tile job reads. A row of a picture 8192 samples wide at
 10 bits spans 16 KB, so its requests differ from those of a narrower picture
 only in their addresses, and the 4 KB split treats them alike.
 
+A burst takes its credit when it is granted and returns it in the cycle after
+its last beat, so no R channel input reaches the credit count within a cycle.
+The limit of 64 then counts a finished burst for one more cycle. idle_o leaves
+that credit out, so during a drop it can rise in the cycle after the last beat
+of the last burst.
+
 tme_win
 -------
 

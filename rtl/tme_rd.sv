@@ -115,6 +115,7 @@ module tme_rd
   burst_t r_burst;
   logic [BeatBits-1:0] r_count;
   logic burst_done;
+  logic done_q;
   logic [AxiMaxDataBits-1:0] r_data_wide;
 
   logic [RdStreams-1:0] beat_valid_q;
@@ -281,20 +282,24 @@ module tme_rd
   assign ar_o = ar_q;
   assign ar_valid_o = ar_valid_q;
 
-  // Credits. ARREADY and RLAST come late in the cycle, so all four sums are
-  // formed ahead and the two handshakes only pick one.
+  // Credits. ARREADY comes late in the cycle, so all four sums are formed
+  // ahead and it only picks one. A burst returns its credit a cycle after its
+  // last beat, which keeps the R channel out of the count's path, and for that
+  // cycle the count is one above the bursts tracked.
   assign burst_done = r_fire && r_last_i;
   assign credits_kept = reserved_q - (drop_tail ? CreditBits'(1) : '0);
   assign credits_taken = credits_kept +
       (grant_early ? (picked.split ? CreditBits'(2) : CreditBits'(1)) : '0);
   assign credits_kept_less = credits_kept - 1'b1;
   assign credits_taken_less = credits_taken - 1'b1;
-  assign credit_pick = {ar_load, burst_done};
+  assign credit_pick = {ar_load, done_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      done_q <= 1'b0;
       reserved_q <= '0;
     end else begin
+      done_q <= burst_done;
       case (credit_pick)
         2'b00:   reserved_q <= credits_kept;
         2'b01:   reserved_q <= credits_kept_less;
@@ -439,7 +444,8 @@ module tme_rd
 
   assign err_valid_o = err_valid_q;
 
-  assign idle_o = reserved_q == '0 && !(|front_valid) && !(|beat_valid_q);
+  // The credit of a burst that has just finished no longer counts as outstanding
+  assign idle_o = reserved_q == CreditBits'(done_q) && !(|front_valid) && !(|beat_valid_q);
 
   // The address slots of an ID wrap with their pointers
   if (Limit != (1 << SlotBits)) begin : g_limit_check
@@ -479,6 +485,10 @@ module tme_rd
   assert property (ar_valid_o |-> 32'(ar_o.len) < RdMaxBeats && ar_o.addr[SizeLog-1:0] == '0);
   assert property (reserved_q <= CreditBits'(Limit));
   assert property (tracked <= (TrackCountBits + StreamBits)'(reserved_q));
+  assert property ((TrackCountBits + StreamBits)'(reserved_q) ==
+                   tracked + (TrackCountBits + StreamBits)'(ar_valid_q) +
+                   (TrackCountBits + StreamBits)'(tail_valid_q) +
+                   (TrackCountBits + StreamBits)'(done_q));
   assert property (r_valid_i |-> 32'(r_id_i) < RdStreams && track_valid[r_stream]);
   assert property (r_fire |-> r_last_i == (r_count == r_burst.last_count));
   assert property ($onehot0(beat_valid_o));
