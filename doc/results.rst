@@ -816,9 +816,6 @@ four entries, so they give no warning.
    * - ``ctx[load_buffer]``, ``ctx[final_buffer]`` in tme_fme
      - group buffer, 2 bits over 3
      - ``a_buffer_in_range`` of tme_fme
-   * - ``ctx_i[write_buffer]`` in tme_fme_result
-     - group buffer, 2 bits over 3
-     - ``a_buffer_in_range`` of tme_fme
    * - ``buffer_free_q[fill_buffer]``, ``ctx_q[stage_q.buffer]`` in
        tme_fme_issue
      - group buffer, 2 bits over 3
@@ -972,7 +969,7 @@ The bounded proofs are bounded because pdr did not close them within about
 ten minutes. The sequencer's proof is weaker than the cycle accounting allows,
 so the top-level tests ``formal_seq_small`` and ``formal_seq_large`` check the
 accounting bound, budget + 5 x (32 + P) + 64 + 16 cycles, in simulation. A
-refining CTU is offered 9,423 cycles after its take in the small build, far
+refining CTU is offered 9,365 cycles after its take in the small build, far
 beyond the 150 cycles that bmc reached, so ``formal_fme_small``,
 ``formal_fme_large`` and ``formal_fme_two_refs_large`` bind the same check
 into every lane in simulation, where every CTU was offered exactly at its

@@ -622,7 +622,8 @@ loader reads up to one 16-sample reference row and one 8-sample source row per
 cycle, and a region takes 16 cycles to load. Patches are kept for three groups:
 the one waiting for its quarter step, the one in its half step and the one
 being loaded. A group's patches are loaded once its CU words have been copied,
-and a buffer is reused when the winners of its group have been written.
+and a buffer is reused once the last patch read of its group has been made (see
+Groups and steps).
 
 A slot reads one whole patch with its source block each cycle, 2,560 bits in
 the small build and 3,200 in the large one, so the patch buffer is as wide as
@@ -769,6 +770,23 @@ one, more than the pipeline depth, so the slots never wait for a winner. A half
 step also waits until every patch of its group has been loaded. Loading group
 g + 2 starts when the quarter step of group g - 1 frees its buffer.
 
+A buffer is freed when the quarter step of its group is done, in the cycle its
+winners leave the tracker (``step_done``). Every patch read of the step then
+lies more than ten cycles back, behind the slots and the tracker. A group with
+a final pass keeps its buffer until the pass has issued its last cycle, however
+long tme_bi holds the stream. The winners are written out to the result RAM
+after the free, and the write-out needs only the group's splits, so
+tme_fme_result copies them when the step ends. The next group's CU words can
+land in the buffer's context from the third cycle after the free, and its
+loader writes the first patch row later still.
+
+Three assertions check the rule. A read of a step (``a_step_reads_own`` in
+tme_fme_issue) and a read of a final pass (``a_final_reads_own`` in tme_fme)
+must find their own group loaded in the buffer, and a loader may write only
+into the buffer of the group it loads, before that group counts as loaded
+(``a_write_loading`` in tme_fme). A buffer refilled under any reader fails one
+of them.
+
 Final predictions
 ~~~~~~~~~~~~~~~~~
 
@@ -787,8 +805,8 @@ pass cycle is issued only against a free place in the buffer, and it takes the
 slots for that cycle ahead of the running step, which simply resumes in the
 next cycle. A quarter step does not start while a pass is still waiting to be
 issued, and a group's patch buffer is freed only after its pass. With an
-always-ready tme_bi the pass adds 95 cycles to a CTU (2,967 instead of
-2,872). A buffer of four beats would save about 50 of them, at twice the
+always-ready tme_bi the pass adds 106 cycles to a CTU (2,949 instead of
+2,843). A buffer of four beats would save about 50 of them, at twice the
 13,700 flops of the two-beat buffer.
 
 .. list-table:: Final-prediction stream, one per lane
@@ -830,11 +848,12 @@ region, which is as much as the slots need for the region's 17 positions, so
 refinement is bound by the loader and not by the datapath. A loader also
 spends three cycles on describing the first region of each group before its
 reads start. A loader that has finished its group can wait for a buffer, and a
-buffer is freed only when the winners of its group are written, so the depth
-of the slot and tracker pipeline counts as well. The tenth slot stage costs 8
-cycles per CTU in the large build and 9 in the small one. The unit testbench
-grants every read at once and measures the cycles from the token's acceptance
-to the offer to tme_out:
+buffer is freed only when its group's quarter step has left the tracker, or
+when its final pass has been issued, so the depth of the slot and tracker
+pipeline counts as well. The write-out of the winners does not, because it
+runs after the free. The unit testbench grants every read at once and measures
+the cycles from the token's acceptance to the offer to tme_out (``fme_large``,
+``fme_bi_large`` and ``fme_small`` in ``make test``):
 
 .. list-table:: Refinement cycles per CTU and lane
    :header-rows: 1
@@ -843,10 +862,10 @@ to the offer to tme_out:
      - Large
      - Small
    * - Refinement on
-     - 2,872
-     - 9,423
+     - 2,843
+     - 9,365
    * - Refinement and bi-prediction on
-     - 2,967
+     - 2,949
      - none
    * - Refinement off, bi-prediction on
      - 1,272

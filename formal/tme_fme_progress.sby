@@ -3,7 +3,7 @@
 # wrapper starts one job right after reset and hands over one CTU, and leaves the job's fields,
 # the CTU, the integer results and every RAM's read data to the prover. The copy task proves the
 # small build's copy-only CTU offered 173 cycles after its take, to a depth past that offer. A
-# refining CTU is offered only after 9,423 cycles, out of reach of bmc: each frame holds about
+# refining CTU is offered only after 9,365 cycles, out of reach of bmc: each frame holds about
 # 9,500 variables of free table data, and bmc3 needed about five minutes for its first 270
 # frames. The simulator tests that bind the same check cover refining CTUs instead.
 [tasks]

@@ -7,7 +7,7 @@ module tme_fv_fme
     parameter  bit          Refine            = 1'b1,
     parameter  bit          Final             = 1'b0,
     parameter  int unsigned CopyCycles        = 173,
-    parameter  int unsigned RefineCycles      = 9423,
+    parameter  int unsigned RefineCycles      = 9365,
     parameter  int unsigned FinalCycles       = 0,
     parameter  int unsigned RefineFinalCycles = 0,
     localparam tme_cfg_t    Cfg               = Large ? TmeCfgLarge : TmeCfgSmall,

@@ -5,9 +5,9 @@ bind tme_fme tme_fv_fme_check #(
     .Slots            (Slots),
     .Bi               (Cfg.Bi),
     .CopyCycles       (Cfg.Bi ? 341 : 173),
-    .RefineCycles     (Cfg.Bi ? 2872 : 9423),
+    .RefineCycles     (Cfg.Bi ? 2843 : 9365),
     .FinalCycles      (1272),
-    .RefineFinalCycles(2967)
+    .RefineFinalCycles(2949)
 ) u_fme_check (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

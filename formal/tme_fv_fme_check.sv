@@ -12,7 +12,7 @@ module tme_fv_fme_check
     parameter int unsigned Slots = 1,
     parameter bit Bi = 1'b0,
     parameter int unsigned CopyCycles = 173,
-    parameter int unsigned RefineCycles = 9423,
+    parameter int unsigned RefineCycles = 9365,
     parameter int unsigned FinalCycles = 0,
     parameter int unsigned RefineFinalCycles = 0,
     parameter bit Exact = 1'b0

@@ -524,33 +524,37 @@ module tme_fme
   // Write-out of the winners and the result RAM
   logic [4:0] out_group;
   logic write_free;
+  logic [1:0] write_free_buffer;
   group_id_t write_id;
   logic [1:0] write_buffer;
+  logic final_start;
 
   tme_fme_result #(
       .Cfg(Cfg)
   ) u_result (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .stop_i      (stop),
-      .refining_i  (refining),
-      .copy_valid_i(copy_valid_q),
-      .copy_done_i (copy_done_q),
-      .copy_index_i(copy_index_q),
-      .copy_data_i (up_res_i),
-      .step_done_i (step_done),
-      .step_set_i  (step_set),
-      .best_i      (best),
-      .ctx_i       (ctx),
-      .final_busy_i(final_busy),
-      .out_group_o (out_group),
-      .write_free_o(write_free),
-      .done_o      (refine_done),
-      .write_bank_i(write_bank_q),
-      .read_bank_i (read_bank_q),
-      .read_en_i   (full_banks_q != '0),
-      .res_addr_i  (res_addr_i),
-      .res_o       (res_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stop_i       (stop),
+      .refining_i   (refining),
+      .copy_valid_i (copy_valid_q),
+      .copy_done_i  (copy_done_q),
+      .copy_index_i (copy_index_q),
+      .copy_data_i  (up_res_i),
+      .step_done_i  (step_done),
+      .step_set_i   (step_set),
+      .best_i       (best),
+      .ctx_i        (ctx),
+      .final_busy_i (final_busy),
+      .final_start_i(final_start),
+      .out_group_o  (out_group),
+      .free_o       (write_free),
+      .free_buffer_o(write_free_buffer),
+      .done_o       (refine_done),
+      .write_bank_i (write_bank_q),
+      .read_bank_i  (read_bank_q),
+      .read_en_i    (full_banks_q != '0),
+      .res_addr_i   (res_addr_i),
+      .res_o        (res_o)
   );
 
   assign write_id = group_id(out_group);
@@ -558,7 +562,6 @@ module tme_fme
 
   // Final MVs of a 2Nx2N group: its winners with refinement, else four times the integer MVs
   // once its patches are in. The slot offset is the final MV less the patch's integer MV.
-  logic final_start;
   group_id_t final_id;
   logic [1:0] final_buffer;
   group_ctx_t final_ctx;
@@ -613,7 +616,7 @@ module tme_fme
   end
 
   assign free_pulse  = refine_q ? write_free : final_done;
-  assign free_buffer = refine_q ? write_buffer : final_buffer_q;
+  assign free_buffer = refine_q ? write_free_buffer : final_buffer_q;
 
   if (Cfg.Bi) begin : g_final
     tme_fme_final #(
@@ -700,6 +703,40 @@ module tme_fme
   a_offer_after_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !bi_valid_o)
   else $error("tme_fme lane %0d: CTU offered with beats still to take", Lane);
+
+  // A patch read finds its own group in the buffer, and a loader writes only into the buffer of
+  // the group it loads until that group counts as loaded. Together they keep a buffer that was
+  // freed early from being refilled under a step or a final pass.
+`ifndef SYNTHESIS
+  group_id_t final_pass_id_q;
+  logic [1:0] final_read_buffer;
+  logic [Slots-1:0][1:0] write_buffer_of;
+
+  assign final_read_buffer = 2'(final_addr / PatchAddrBits'(PerBuffer));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) final_pass_id_q <= '0;
+    else if (final_start) final_pass_id_q <= final_id;
+  end
+
+  a_final_reads_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || stop) final_issue |->
+                   buffer_loaded[final_read_buffer] && buffer_id[final_read_buffer] == final_pass_id_q)
+  else $error("tme_fme lane %0d: final pass reads a buffer that another group holds", Lane);
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_write_check
+    assign write_buffer_of[slot] = 2'(g_slot[slot].wr_next_addr / PatchAddrBits'(PerBuffer));
+
+    a_write_loading :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || stop) g_slot[slot].wr_next_en |->
+                     write_buffer_of[slot] == load_buffer && !buffer_loaded[load_buffer] &&
+                     buffer_id[load_buffer] == load_id)
+    else
+      $error(
+          "tme_fme lane %0d: slot %0d patch written outside the buffer being loaded", Lane, slot
+      );
+  end
+`endif
 
   // Cover the reads of ctx here and in tme_fme_result, which has three entries behind two bits
   a_buffer_in_range :

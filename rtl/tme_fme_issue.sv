@@ -414,6 +414,14 @@ module tme_fme_issue
                    buffer_id_q[step_buffer_q] == step_id_q)
   else $error("tme_fme_issue: step runs on a buffer that does not hold its group");
 
+  // A step reads only the buffer that its group holds. With the free at the end of a quarter
+  // step, this is what keeps a refilled buffer away from a step still in the slots.
+  a_step_reads_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || stop_i)
+                   slot_read_next_o != '0 && !final_issue_i |-> buffer_loaded_q[stage_q.buffer] &&
+                   buffer_id_q[stage_q.buffer] == stage_q.id)
+  else $error("tme_fme_issue: step reads a buffer that another group holds");
+
   a_final_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) final_issue_i |-> final_busy_i)
   else $error("tme_fme_issue: final-pass cycle outside a final pass");

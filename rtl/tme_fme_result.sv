@@ -22,8 +22,10 @@ module tme_fme_result
     input  pu_result_t [1:0][GroupPus-1:0] best_i,
     input  group_ctx_t [2:0]               ctx_i,
     input  logic                           final_busy_i,
+    input  logic                           final_start_i,
     output logic       [4:0]               out_group_o,
-    output logic                           write_free_o,
+    output logic                           free_o,
+    output logic       [1:0]               free_buffer_o,
     output logic                           done_o,
 
     // Banks and the read port
@@ -35,22 +37,24 @@ module tme_fme_result
 );
 
   localparam int unsigned PusLane = Cfg.PusPerLane;
-  localparam int unsigned LastGroup = Groups - 1;
 
-  logic write_free;
-
-  // Write-out of each group after its quarter step
+  // Write-out of each group after its quarter step. The splits are copied at the end of the step,
+  // because the group's buffer can be freed then and the next group's words written into it
+  // while we still write out.
   logic [4:0] out_group_q;
+  logic [4:0] write_group_q;
   logic writing_q;
   logic [4:0] write_gp_q;
   pu_result_t [GroupPus-1:0] write_best_q;
+  logic [GroupCus-1:0][2:0] write_split_q;
   group_id_t write_id;
-  logic [1:0] write_buffer;
+  logic write_last;
   logic refined_wr_en;
   logic [PuIndexBits-1:0] refined_index;
 
-  assign write_id = group_id(out_group_q);
-  assign write_buffer = group_buffer(out_group_q);
+  assign write_id = group_id(write_group_q);
+  assign refined_wr_en = writing_q;
+  assign write_last = writing_q && write_gp_q == group_pus(group_kind(write_id)) - 1'b1;
 
   always_comb begin
     logic [3:0] cu;
@@ -62,45 +66,59 @@ module tme_fme_result
       cu = write_gp_q[3:0];
       pu = 1'b0;
     end
-    refined_index = lane_index(Cfg, write_id, cu, pu, ctx_i[write_buffer][cu].split);
+    refined_index = lane_index(Cfg, write_id, cu, pu, write_split_q[cu]);
   end
 
-  // A group's buffer is freed after its last winner is written and its final pass is issued
-  logic write_last;
+  // A group's buffer is freed when its quarter step is done, since every patch read of the step
+  // lies behind the slots and the tracker by then. A group with a final pass keeps its buffer
+  // until the pass has issued its last cycle.
+  logic free;
   logic free_wait_q;
+  logic [4:0] free_group_q;
+  logic [4:0] free_group;
 
-  assign refined_wr_en = writing_q;
-  assign write_last = writing_q && write_gp_q == group_pus(group_kind(write_id)) - 1'b1;
-  assign write_free = (write_last || free_wait_q) && !final_busy_i;
-  assign done_o = write_free && out_group_q == 5'(LastGroup);
+  assign free = (step_done_i || free_wait_q) && !final_busy_i && !final_start_i;
+  assign free_group = free_wait_q ? free_group_q : out_group_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_group_q <= '0;
+      write_group_q <= '0;
       writing_q <= 1'b0;
       write_gp_q <= '0;
       write_best_q <= '0;
+      write_split_q <= '0;
       free_wait_q <= 1'b0;
+      free_group_q <= '0;
     end else if (stop_i || !refining_i) begin
       out_group_q <= '0;
       writing_q   <= 1'b0;
       free_wait_q <= 1'b0;
     end else begin
       if (step_done_i) begin
+        out_group_q <= out_group_q + 1'b1;
+        write_group_q <= out_group_q;
         writing_q <= 1'b1;
         write_gp_q <= '0;
         write_best_q <= best_i[step_set_i];
+        for (int cu = 0; cu < GroupCus; cu++) begin
+          write_split_q[cu] <= ctx_i[group_buffer(out_group_q)][cu].split;
+        end
       end else if (writing_q) begin
         write_gp_q <= write_gp_q + 1'b1;
         if (write_last) writing_q <= 1'b0;
       end
-      if (write_last && final_busy_i) free_wait_q <= 1'b1;
-      if (write_free) begin
+      if (step_done_i && !free) begin
+        free_wait_q  <= 1'b1;
+        free_group_q <= out_group_q;
+      end else if (free) begin
         free_wait_q <= 1'b0;
-        out_group_q <= out_group_q + 1'b1;
       end
     end
   end
+
+  // The CTU is done once the last group is written out and its buffer is freed
+  assign done_o = out_group_q == 5'(Groups) && (write_last || !writing_q) && (free || !free_wait_q);
 
   // Result RAM, one bank per CTU buffer, so the read address reaches the macros without an
   // adder and the bank bit only picks the enables. The copy lands first and the refined winners
@@ -170,7 +188,8 @@ module tme_fme_result
   assign unused = ^{res_addr_i, write_index};
 
   assign out_group_o = out_group_q;
-  assign write_free_o = write_free;
+  assign free_o = free;
+  assign free_buffer_o = group_buffer(free_group);
 
   // Assertions
   a_write_free :

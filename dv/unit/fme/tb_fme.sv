@@ -652,7 +652,7 @@ module tb_fme #(
     run_ctu(3, 1, 1, 1);
     start_job(1, 0, int'(MetricSad), draw(0, 1) * draw(1, 40));
     run_ctu(1, 2, 1, 1);
-    // Aborts stay below 2,872 cycles, the shortest refined CTU (large build, no stalls)
+    // Aborts stay below 2,843 cycles, the shortest refined CTU (large build, no stalls)
     if (scenario == "abort") begin
       start_job(1, 0, -1, -1, int'(Large));
       run_ctu(2, 1, 1, 0, draw(1, 2800));
