@@ -1081,11 +1081,12 @@ changes to the test lane:
   time is now that of the tme_tile2 check alone.
 
 We also tried running each tile of a measurement in a line of its own, so
-that the halves run side by side. The left tile gave the same cycle counts as
-in the run of both tiles, but the right tile took 3,101.6 and 3,141.4 cycles
-per CTU at read latencies 64 and 200, against 3,100.1 and 3,141.0 after the
-left tile. The engine's read arbiter started the right tile from the same
-stream in both runs. We put the difference down to the memory model, which
+that the halves run side by side. This was done while refinement still freed
+a group's patch buffer after the write-out of its winners. The left tile gave
+the same cycle counts as in the run of both tiles, but the right tile took
+3,101.6 and 3,141.4 cycles per CTU at read latencies 64 and 200, against
+3,100.1 and 3,141.0 after the left tile. The engine's read arbiter started
+the right tile from the same stream in both runs. We put the difference down to the memory model, which
 returns the bursts of several ready IDs in a random order from a random
 stream that the left tile has advanced in the one run and not in the other.
 A line of its own also added about 70 s of CPU time for the compile and the

@@ -888,8 +888,8 @@ slot and two read ports per loader in tme_win.
 
 In the top level the loaders are granted every read as well, so refinement of
 a CTU takes the same cycles as in the unit testbench. The throughput run
-(two CTU rows of a 3840-wide picture, one reference, 64 cycles of read
-latency) measures the whole pipeline:
+(``top_refine_throughput``, two CTU rows of a 3840-wide picture, one
+reference, 64 cycles of read latency) measures the whole pipeline:
 
 .. list-table:: Top-level throughput with refinement
    :header-rows: 1
@@ -898,10 +898,10 @@ latency) measures the whole pipeline:
      - Cycles per CTU
      - Target
    * - Large, 10 bits
-     - 2,924
+     - 2,895
      - 3,100
    * - Small, 8 bits
-     - 9,481
+     - 9,423
      - 12,500
 
 In the large build the period is longer than refinement alone, because the
