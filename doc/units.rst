@@ -777,7 +777,7 @@ a final pass keeps its buffer until the pass has issued its last cycle, however
 long tme_bi holds the stream. The winners are written out to the result RAM
 after the free, and the write-out needs only the group's splits, so
 tme_fme_result copies them when the step ends. The next group's CU words can
-land in the buffer's context from the third cycle after the free, and its
+be written into the buffer's context three cycles after the free, and its
 loader writes the first patch row later still.
 
 Three assertions check the rule. A read of a step (``a_step_reads_own`` in
