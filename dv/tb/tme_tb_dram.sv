@@ -188,6 +188,7 @@ module tme_tb_dram
         rd_queue[ar.id].push_back(burst);
         state.outstanding++;
         if (state.outstanding > state.outstanding_peak) state.outstanding_peak = state.outstanding;
+        if (state.outstanding == TbCfg.RdOutstanding) state.limit_refills++;
         if (state.outstanding > TbCfg.RdOutstanding) begin
           $error("AR: %0d read bursts outstanding, the limit is %0d", state.outstanding,
                  TbCfg.RdOutstanding);
@@ -202,7 +203,8 @@ module tme_tb_dram
       // between bursts unless interleaving is on
       if (r_valid_q && axi_req_i.r_ready) begin
         if (r_resp_q != AxiRespOkay) begin
-          state.error_log.push_back('{bench.cycle, 1'b0, r_id_q, rd_queue[r_id_q][0].addr, r_resp_q});
+          state.error_log.push_back('{bench.cycle, 1'b0, r_id_q, rd_queue[r_id_q][0].addr, r_resp_q,
+                                      state.outstanding});
         end
         rd_queue[r_id_q][0].beat++;
         if (rd_queue[r_id_q][0].beat == rd_queue[r_id_q][0].beats) begin
@@ -212,6 +214,7 @@ module tme_tb_dram
         end
         r_valid_q <= 1'b0;
       end
+      if (state.outstanding == TbCfg.RdOutstanding) state.limit_cycles++;
       if (!(r_valid_q && !axi_req_i.r_ready)) begin
         automatic int ready_ids [$];
         automatic int pick = -1;
@@ -226,14 +229,14 @@ module tme_tb_dram
         if (pick >= 0) begin
           automatic rd_burst_t   burst = rd_queue[pick][0];
           automatic int unsigned addr = (burst.addr / Bytes) * Bytes + burst.beat * Bytes;
+          automatic bit last = burst.beat + 1 == burst.beats;
+          automatic logic [1:0] resp = (state.error_last_beat && !last) ? AxiRespOkay : burst.resp;
           current_id = pick;
           r_valid_q <= 1'b1;
           r_id_q <= AxiIdBits'(pick);
-          r_data_q <= (burst.resp == AxiRespOkay) ? read_beat(
-              addr
-          ) : {(DataBits / 32) {32'hDEAD_BEEF}};
-          r_resp_q <= burst.resp;
-          r_last_q <= (burst.beat + 1 == burst.beats);
+          r_data_q <= (resp == AxiRespOkay) ? read_beat(addr) : {(DataBits / 32) {32'hDEAD_BEEF}};
+          r_resp_q <= resp;
+          r_last_q <= last;
         end
       end
 
@@ -293,7 +296,8 @@ module tme_tb_dram
       // Write response
       if (b_valid_q && axi_req_i.b_ready) begin
         if (b_resp_q != AxiRespOkay) begin
-          state.error_log.push_back('{bench.cycle, 1'b1, b_id_q, b_queue[0].addr, b_resp_q});
+          state.error_log.push_back('{bench.cycle, 1'b1, b_id_q, b_queue[0].addr, b_resp_q,
+                                      state.outstanding});
         end
         void'(b_queue.pop_front());
         b_valid_q <= 1'b0;

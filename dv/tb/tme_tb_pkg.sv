@@ -810,13 +810,14 @@ package tme_tb_pkg;
   } ar_log_t;
 
   // An error response as the master took it: an R beat or a B response, with the start address
-  // of its burst
+  // of its burst and the read bursts outstanding when it was taken
   typedef struct {
     longint cycle;
     bit write;
     int unsigned id;
     int unsigned addr;
     logic [1:0] resp;
+    int unsigned outstanding;
   } error_log_t;
 
   class tme_dram_state;
@@ -840,6 +841,12 @@ package tme_tb_pkg;
     error_log_t error_log[$];
     int unsigned outstanding;
     int unsigned outstanding_peak;
+    // Bursts whose address handshake filled the last free slot, and cycles spent full
+    int unsigned limit_refills;
+    longint unsigned limit_cycles;
+    // A failing read burst answers with its error on the last beat only, and with the data on
+    // the beats before it
+    bit error_last_beat;
     int unsigned protocol_errors;
 
     function void arm_timed_error(int unsigned id, int unsigned count, logic [1:0] resp,
@@ -859,6 +866,8 @@ package tme_tb_pkg;
       end
       ar_log.delete();
       outstanding_peak = 0;
+      limit_refills = 0;
+      limit_cycles = 0;
     endfunction
   endclass
 
