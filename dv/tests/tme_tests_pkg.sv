@@ -15,6 +15,7 @@ package tme_tests_pkg;
     `include "tme_tests_cover.svh"
     `include "tme_tests_tile_measure.svh"
     `include "tme_tests_tile.svh"
+    `include "tme_tests_extremes.svh"
 
     task run(string name);
       env_start(name);
@@ -73,6 +74,8 @@ package tme_tests_pkg;
         "top_tile_errors": test_tile_errors();
         "top_tile_ring_wait": test_tile_ring_wait();
         "top_tile_partial_edges": test_tile_partial_edges();
+        "top_refine_extremes": test_refine_extremes();
+        "top_read_limit": test_read_limit();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
