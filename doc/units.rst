@@ -135,6 +135,12 @@ entries and strips a tile job reads. A row of a picture 8192 samples wide at
 10 bits spans 16 KB, so its requests differ from those of a narrower picture
 only in their addresses, and the 4 KB split treats them alike.
 
+A burst takes its credit when it is granted and returns it in the cycle after
+its last beat, so no R channel input reaches the credit count within a cycle.
+The limit of 64 then counts a finished burst for one more cycle. idle_o leaves
+that credit out, so during a drop it can rise in the cycle after the last beat
+of the last burst.
+
 tme_win
 -------
 
@@ -654,6 +660,11 @@ and the window is picked from these half sums in the next stage, where the
 halves are added. The pick depends on the sign of the region's offset, and its
 select reaches every sample, which left too little of the cycle for the filter
 taps behind it.
+
+The vertical pass registers four sums of two taps each and adds them in the
+next stage, where the result returns to 14 bits. Two sums of four taps had
+only a few picoseconds to spare in the large build and missed the clock in the
+tile build.
 
 The SATD block registers the 4-point transforms of the rows apart from those
 of the columns, because the residual, its clip and all four butterfly levels
