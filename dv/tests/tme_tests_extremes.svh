@@ -305,7 +305,7 @@ task test_read_limit();
         add_read_error(lo, lo + BusBytes);
       end
     end
-    dram_plain(n == 3 ? 120 : 200);
+    dram_plain(n == 3 ? 140 : 200);
     dram.clear_statistics();
     dram.error_log.delete();
 
