@@ -818,7 +818,7 @@ next cycle. A quarter step does not start while a pass is still waiting to be
 issued, and a group's patch buffer is freed only after its pass. With an
 always-ready tme_bi the pass adds 106 cycles to a CTU (2,949 instead of
 2,843). A buffer of four beats would save about 50 of them, at twice the
-13,700 flops of the two-beat buffer.
+14,200 flops of the two-beat buffer.
 
 .. list-table:: Final-prediction stream, one per lane
    :header-rows: 1

@@ -28,7 +28,7 @@ module tme_bi_block
   // have the parity of the block's residual sum, so its last stage keeps only the half.
   localparam int unsigned MagBits = 19;
 
-  typedef logic signed [16:0] sum_t;
+  typedef logic signed [17:0] sum_t;
   typedef logic signed [10:0] residual_t;
   typedef logic signed [12:0] row2_t;
   typedef logic signed [14:0] col1_t;

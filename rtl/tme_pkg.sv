@@ -65,7 +65,8 @@ package tme_pkg;
   localparam int unsigned BiEntries = 85;
   localparam int unsigned BiEntryBits = 7;
   localparam int unsigned BiBlocks = 256;
-  localparam int unsigned PredBits = 16;
+  // Intermediate samples reach -16,879 to 33,247 at 10 bits, so they take 17 bits signed
+  localparam int unsigned PredBits = 17;
   localparam int unsigned BiMvBits = 12;
   localparam int unsigned BiSadBits = 20;
   localparam int unsigned BiSatdBits = 24;
