@@ -91,6 +91,7 @@ module tme_rd
 
   axi_ax_t ar_q;
   logic ar_valid_q;
+  (* keep *) logic ar_valid_count_q;
   burst_t ar_burst_q;
   axi_ax_t tail_ar_q;
   logic tail_valid_q;
@@ -101,6 +102,7 @@ module tme_rd
   logic [CreditBits-1:0] credits_kept_less;
   logic [CreditBits-1:0] credits_taken_less;
   logic [1:0] credit_pick;
+  logic count_load;
 
   logic [RdStreams-1:0] track_push;
   logic [RdStreams-1:0] track_pop;
@@ -226,15 +228,17 @@ module tme_rd
   // AR register and the pending second half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q   <= 1'b0;
-      ar_q         <= '0;
-      ar_burst_q   <= '0;
-      tail_valid_q <= 1'b0;
-      tail_ar_q    <= '0;
-      tail_burst_q <= '0;
+      ar_valid_q       <= 1'b0;
+      ar_valid_count_q <= 1'b0;
+      ar_q             <= '0;
+      ar_burst_q       <= '0;
+      tail_valid_q     <= 1'b0;
+      tail_ar_q        <= '0;
+      tail_burst_q     <= '0;
     end else begin
       if (ar_load) begin
         ar_valid_q <= issue_tail || grant;
+        ar_valid_count_q <= issue_tail || grant;
       end
 
       if (issue_tail) begin
@@ -282,8 +286,10 @@ module tme_rd
   assign ar_o = ar_q;
   assign ar_valid_o = ar_valid_q;
 
-  // Credits. ARREADY comes late in the cycle, so all four sums are formed
-  // ahead and it only picks one. A burst returns its credit a cycle after its
+  // Credits. All four sums are formed ahead, and ARREADY picks one through the
+  // count's own kept copy of the AR valid. Synthesis would otherwise take it
+  // through the grant, whose fan-out to every AR register made this path miss
+  // the clock in the tile build. A burst returns its credit a cycle after its
   // last beat, which keeps the R channel out of the count's path, and for that
   // cycle the count is one above the bursts tracked.
   assign burst_done = r_fire && r_last_i;
@@ -292,7 +298,8 @@ module tme_rd
       (grant_early ? (picked.split ? CreditBits'(2) : CreditBits'(1)) : '0);
   assign credits_kept_less = credits_kept - 1'b1;
   assign credits_taken_less = credits_taken - 1'b1;
-  assign credit_pick = {ar_load, done_q};
+  assign count_load = !ar_valid_count_q || ar_ready_i;
+  assign credit_pick = {count_load, done_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,6 +500,7 @@ module tme_rd
   assert property (r_fire |-> r_last_i == (r_count == r_burst.last_count));
   assert property ($onehot0(beat_valid_o));
   assert property (tail_valid_q |-> ar_valid_q);
+  assert property (ar_valid_count_q == ar_valid_q);
 `endif
 
 endmodule
