@@ -8,7 +8,10 @@ tile build's. The layout is made unit by unit from each unit's module in the
 small build's netlist, or from the unit synthesized alone, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
 below are those of the current RTL, and each names the make target that
-measured it. The throughput and accuracy figures are given in the README.
+measured it. The syntheses of the large and tile builds, their gate-level
+tests and the layout of tme_fme are the exceptions, as they were made before
+the latest change to the refinement interpolator and the read engine. The
+throughput and accuracy figures are given in the README.
 
 Synthesis
 ---------
@@ -27,69 +30,69 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,202
-     - 4,123
+     - 23,270
+     - 4,122
      - 6,338
      - 1
      - 8,192
    * - tme_rd
-     - 24,110
-     - 4,057
-     - 6,275
+     - 24,317
+     - 4,064
+     - 6,277
      - 2
      - 16,384
    * - tme_win
-     - 45,251
-     - 41,713
+     - 45,110
+     - 41,689
      - 9,253
      - 20
      - 851,968
    * - tme_hv
-     - 101,588
-     - 40,706
+     - 102,032
+     - 40,739
      - 19,935
      - 356
      - 603,008
    * - tme_sad
-     - 15,435
-     - 2,082
+     - 15,246
+     - 2,078
      - 2,274
      - 0
      - 0
    * - tme_seq
-     - 3,869
-     - 531
+     - 3,846
+     - 529
      - 672
      - 0
      - 0
    * - tme_mvp
-     - 74,917
-     - 13,460
+     - 75,253
+     - 13,454
      - 16,820
      - 10
      - 81,920
    * - tme_fme
-     - 281,018
-     - 60,963
-     - 37,851
+     - 282,885
+     - 61,311
+     - 40,041
      - 73
      - 598,016
    * - tme_out
-     - 9,460
-     - 1,494
+     - 9,409
+     - 1,487
      - 2,505
      - 0
      - 0
    * - top glue
-     - 5,142
-     - 747
+     - 5,153
+     - 749
      - 1,424
      - 0
      - 0
    * - Total
-     - 583,992
-     - 169,876
-     - 103,347
+     - 586,521
+     - 170,220
+     - 105,539
      - 462
      - 2,159,488
 
@@ -271,10 +274,10 @@ estimated by fan-out.
      - Run
      - Measured by
    * - Small
-     - +114.7
-     - interpolator's vertical pass in a refinement slot (``tme_fme``)
-     - 583,992
-     - 257 s of CPU time, 2.2 GB
+     - +180.9
+     - beat register behind the read ID (``tme_rd``)
+     - 586,521
+     - 183 s of CPU time, 1.7 GB
      - ``make synth-small``
    * - Large
      - +1.8
@@ -296,23 +299,34 @@ estimated by fan-out.
      - ``make synth-tile2``
 
 Synthesis's own estimate of the layout, with the clock tree and the buffers
-that repair will add, meets the clock with 379 ps to spare in the small
+that repair will add, meets the clock with 404 ps to spare in the small
 build, 245 ps in the large one and 115 ps in the tile build. The large
 build's margin before repair fell from +18.7 ps before the tile split to
 +1.8 ps, at the same kind of endpoint.
 
-The tile build misses the clock before repair at three endpoints, with a
-total of -80.5 ps. Two are bits of one interpolator's vertical pass
-(-40.2 ps and -24.1 ps), and the third is the reservation count of tme_rd
-behind the AXI read response (``axi_rsp_i`` to ``reserved_q[6]``,
--16.1 ps), whose path runs through two enables with fan-outs of 52 and 47
-that synthesis leaves to layout to buffer. The tile build differs from the
-large build only in its ring slots (11 full-precision and 8 H slots per
-lane against 8 and 6), which add 93,000 cells to tme_win and 21,000 to
-tme_hv. tme_fme and tme_rd are the same RTL with the same configuration in
-both builds, so these three paths are the spread between two syntheses of
-the same logic, which the large build's +1.8 ps leaves no room for. The
-tile build is not signed off until they meet.
+The large and tile rows were measured before the two changes described
+next and have not been measured since. The tile build then missed the clock
+before repair at three endpoints, with a total of -80.5 ps. Two were bits of
+one interpolator's vertical pass (-40.2 ps and -24.1 ps), and the third was
+the reservation count of tme_rd behind ARREADY (``axi_rsp_i[264]`` to
+``reserved_q[6]``, -16.1 ps). The tile build differs from the large build
+only in its ring slots (11 full-precision and 8 H slots per lane against 8
+and 6), which add 93,000 cells to tme_win and 21,000 to tme_hv. tme_fme and
+tme_rd are the same RTL with the same configuration in both builds, so these
+three paths were the spread between two syntheses of the same logic, which
+the large build's +1.8 ps left no room for.
+
+The vertical pass now registers four sums of two taps instead of two of four
+and adds them in the next stage, so its latency is unchanged. Synthesis had
+built tme_rd's count from the grant, which drives every AR register, so
+ARREADY reached it through two nets of about 50 loads each and an adder. The
+count now takes ARREADY through its own kept copy of the AR valid, and a
+burst returns its credit a cycle after its last beat, so the R channel no
+longer reaches the count either. In the small build the vertical pass went
+from +114.7 ps to +273.4 ps and the count from +342.3 ps to +669.5 ps. Paths whose RTL did not change moved by up to
+about 60 ps between the two runs, the SATD row register from +303.5 ps to
++240.8 ps and the beat register of tme_rd from +230.6 ps to +180.9 ps. The
+tile build is not signed off until ``make synth-tile`` meets the clock.
 
 The SATD block of each refinement slot registers
 the 4-point transforms of the rows apart from those of the columns, because
@@ -349,6 +363,14 @@ the large build). tme_seq and tme_out have no path from an input port straight
 to an output port. In tme_fme the only such path left runs from ``abort_i`` to
 ``tok_ready_o``, under the abort's split of the period in the SDC.
 
+A slot synthesized alone is built down to the aim of 85% of the period, with
+ripple adders in the interpolator, so its slack near +290 ps shows that aim
+rather than the depth of the logic. The interpolator's vertical pass gave
++287.5 ps with two four-tap halves and +353.7 ps with four two-tap quarters in
+the large configuration, and +316.3 ps and +291.0 ps in the small one. The
+large slot's SATD row register went from +430.6 ps to +288.5 ps between the
+same two runs with its RTL unchanged.
+
 .. list-table:: Units synthesized alone
    :header-rows: 1
 
@@ -365,8 +387,8 @@ to an output port. In tme_fme the only such path left runs from ``abort_i`` to
      - (not run alone)
      - ``make synth-small SYNTH_TOP=tme_fme``
    * - tme_fme_slot, one refinement slot, at the SATD row register
-     - +443.7
-     - +430.6 (the slot's worst, +287.5, is in the interpolator)
+     - +421.5 (the slot's worst, +291.0, is in the interpolator)
+     - +288.5 (the slot's worst)
      - ``make synth-small SYNTH_TOP=tme_fme_slot``, and the same for large
    * - tme_seq
      - +269.8
@@ -455,7 +477,10 @@ the same way and was laid out and proved again too. The small build's units
 were cut from a synthesis run (+116.4 ps) made before the ring checks of
 tme_win and tme_hv were fenced off from synthesis. Those checks drive no
 output, and ``make equiv`` of tme_win and tme_hv proves their routed netlists
-equal to the current RTL.
+equal to the current RTL. tme_rd was laid out and proved again from the run of
+``make synth-small`` in the timing table (+180.9 ps), after its credit count
+changed. The tme_fme row was made before its interpolator's vertical pass
+changed.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -496,10 +521,10 @@ equal to the current RTL.
      - 0 / 0
      - yes
    * - tme_rd
-     - 67,515
+     - 67,791
      - 0
-     - 671.7 / 948.6
-     - 42.3 / 6.6
+     - 635.8 / 937.0
+     - 40.0 / 7.7
      - 0 / 0
      - yes
    * - tme_hv
@@ -779,11 +804,11 @@ simulations, so they vary with its load by a factor of two either way.
    * - ``gate_reset_small``
      - small
      - pass
-     - 22 seconds
+     - 8 seconds
    * - ``gate_basic_sizes_small`` (``top_basic_sizes`` against the model)
      - small
      - pass
-     - 459 seconds
+     - 272 seconds
    * - ``gate_reset_large``
      - large
      - pass
