@@ -34,6 +34,7 @@ rtl/tme_mvp.sv
 rtl/tme_fme_pkg.sv
 rtl/tme_fme_interp.sv
 rtl/tme_fme_satd.sv
+rtl/tme_fme_patch_ram.sv
 rtl/tme_fme_patches.sv
 rtl/tme_fme_slot.sv
 rtl/tme_fme_load.sv

@@ -5,8 +5,8 @@
 // where it takes less macro area we cut every entry in two halves and keep them in three RAMs of
 // two buffers' depth: buffer b has its first half in RAM b and its second half in the upper rows
 // of RAM b+1 (mod 3). An entry then takes one row in each of two RAMs, and every RAM is full.
-// Otherwise one RAM holds the whole entry. Reads and writes arrive a cycle ahead, and every run
-// of a few macro columns registers its own copy of the enables and addresses.
+// Otherwise one RAM holds the whole entry. Reads and writes arrive a cycle ahead, and each RAM
+// (tme_fme_patch_ram) registers them in the cycle of its macro access.
 module tme_fme_patches
   import tme_ram_pkg::*;
 #(
@@ -43,15 +43,7 @@ module tme_fme_patches
   localparam int unsigned RamDepth = Folded ? 2 * PerBuffer : Depth;
   localparam int unsigned RamWidth = Folded ? HalfWidth : Width;
   localparam int unsigned RamAddrBits = $clog2(RamDepth);
-  localparam int unsigned MacroWidth = ram_macro(
-      ram_best_macro(PortsReadWrite, RamDepth, RamWidth)
-  ).width;
-  localparam int unsigned Macros = (RamWidth + MacroWidth - 1) / MacroWidth;
-
-  // A flop reaches seven macros in time before layout, so each RAM is cut by macro columns into
-  // pieces of at most seven, and each piece has its own copy of the enable and address registers
-  localparam int unsigned MacrosPerCopy = 7;
-  localparam int unsigned Pieces = (Macros + MacrosPerCopy - 1) / MacrosPerCopy;
+  localparam int unsigned EntryWidth = Folded ? 2 * RamWidth : RamWidth;
 
   // Requests in the cycle of their macro access
   logic write_q;
@@ -75,7 +67,7 @@ module tme_fme_patches
   end
 
   logic [Rams-1:0][RamWidth-1:0] ram_data;
-  logic [Rams-1:0] ram_read_q;
+  logic [Rams-1:0] ram_read;
 
   for (genvar ram = 0; ram < Rams; ram++) begin : g_ram
     logic wr_enable;
@@ -103,65 +95,21 @@ module tme_fme_patches
       assign rd_address = rd_next_addr_i;
     end
 
-    for (genvar piece = 0; piece < Pieces; piece++) begin : g_piece
-      localparam int unsigned Low = piece * Macros / Pieces * MacroWidth;
-      localparam int unsigned High = (piece + 1) * Macros / Pieces * MacroWidth;
-      localparam int unsigned PieceWidth = ((High < RamWidth) ? High : RamWidth) - Low;
-
-      // The keep stops synthesis from joining the equal copies back into one register
-      (* keep *) logic wr_en_q;
-      (* keep *) logic rd_en_q;
-      (* keep *) logic [RamAddrBits-1:0] wr_addr_q;
-      (* keep *) logic [RamAddrBits-1:0] rd_addr_q;
-      logic [PieceWidth-1:0] wr_data;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          wr_en_q <= 1'b0;
-          rd_en_q <= 1'b0;
-        end else begin
-          wr_en_q <= wr_enable;
-          rd_en_q <= rd_enable;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (wr_enable) wr_addr_q <= wr_address;
-        if (rd_enable) rd_addr_q <= rd_address;
-      end
-
-      // A folded RAM takes the second half of the entry into its upper rows
-      if (Folded) begin : g_half_data
-        assign wr_data = wr_addr_q[RamAddrBits-1] ? wr_data_i[HalfWidth+Low+:PieceWidth] :
-            wr_data_i[Low+:PieceWidth];
-      end else begin : g_whole_data
-        assign wr_data = wr_data_i[Low+:PieceWidth];
-      end
-
-      tme_ram_1r1w #(
-          .Depth(RamDepth),
-          .Width(PieceWidth)
-      ) u_ram (
-          .clk_i    (clk_i),
-          .wr_en_i  (wr_en_q),
-          .wr_addr_i(wr_addr_q),
-          .wr_data_i(wr_data),
-          .rd_en_i  (rd_en_q),
-          .rd_addr_i(rd_addr_q),
-          .rd_data_o(ram_data[ram][Low+:PieceWidth])
-      );
-
-      if (piece > 0) begin : g_copy_check
-        a_copies_equal :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         wr_en_q == g_piece[0].wr_en_q && rd_en_q == g_piece[0].rd_en_q &&
-                         (wr_en_q -> wr_addr_q == g_piece[0].wr_addr_q) &&
-                         (rd_en_q -> rd_addr_q == g_piece[0].rd_addr_q))
-        else $error("tme_fme_patches: RAM %0d piece %0d differs from its first piece", ram, piece);
-      end
-    end
-
-    assign ram_read_q[ram] = g_piece[0].rd_en_q;
+    tme_fme_patch_ram #(
+        .Depth (RamDepth),
+        .Width (RamWidth),
+        .Folded(Folded)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (wr_enable),
+        .wr_addr_i(wr_address),
+        .wr_data_i(wr_data_i[EntryWidth-1:0]),
+        .rd_en_i  (rd_enable),
+        .rd_addr_i(rd_address),
+        .rd_en_o  (ram_read[ram]),
+        .rd_data_o(ram_data[ram])
+    );
   end
 
   if (Folded) begin : g_folded
@@ -182,14 +130,14 @@ module tme_fme_patches
 
     a_two_rams :
     assert property (@(posedge clk_i) disable iff (!rst_ni) read_q ? $countones(
-        ram_read_q
-    ) == 2 : ram_read_q == '0)
-    else $error("tme_fme_patches: read of %0d RAMs rather than two", $countones(ram_read_q));
+        ram_read
+    ) == 2 : ram_read == '0)
+    else $error("tme_fme_patches: read of %0d RAMs rather than two", $countones(ram_read));
   end else begin : g_plain
     assign rd_data_o = ram_data;
 
     a_one_ram :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read_q[0] == read_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read[0] == read_q)
     else $error("tme_fme_patches: RAM read enable differs from the request");
   end
 
