@@ -95,21 +95,37 @@ module tme_fme_patches
       assign rd_address = rd_next_addr_i;
     end
 
-    tme_fme_patch_ram #(
-        .Depth (RamDepth),
-        .Width (RamWidth),
-        .Folded(Folded)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .wr_en_i  (wr_enable),
-        .wr_addr_i(wr_address),
-        .wr_data_i(wr_data_i[EntryWidth-1:0]),
-        .rd_en_i  (rd_enable),
-        .rd_addr_i(rd_address),
-        .rd_en_o  (ram_read[ram]),
-        .rd_data_o(ram_data[ram])
-    );
+    // The small build's RAMs are laid out as one block, which the layout finds by module name in a
+    // netlist without parameters, so they take the module's defaults
+    if (RamDepth == 128 && RamWidth == 1280 && Folded) begin : g_block
+      tme_fme_patch_ram u_ram (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .wr_en_i  (wr_enable),
+          .wr_addr_i(wr_address),
+          .wr_data_i(wr_data_i[EntryWidth-1:0]),
+          .rd_en_i  (rd_enable),
+          .rd_addr_i(rd_address),
+          .rd_en_o  (ram_read[ram]),
+          .rd_data_o(ram_data[ram])
+      );
+    end else begin : g_sized
+      tme_fme_patch_ram #(
+          .Depth (RamDepth),
+          .Width (RamWidth),
+          .Folded(Folded)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .wr_en_i  (wr_enable),
+          .wr_addr_i(wr_address),
+          .wr_data_i(wr_data_i[EntryWidth-1:0]),
+          .rd_en_i  (rd_enable),
+          .rd_addr_i(rd_address),
+          .rd_en_o  (ram_read[ram]),
+          .rd_data_o(ram_data[ram])
+      );
+    end
   end
 
   if (Folded) begin : g_folded

@@ -107,44 +107,82 @@ module tme_fme_slot
   logic   interp_valid;
   block_t pred;
 
-  // A window starts one sample later in an axis whose offset is not negative
-  tme_fme_interp #(
-      .Cfg(Cfg)
-  ) u_interp (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .bit10_i (bit10_i),
-      .valid_i (valid_q),
-      .patch_i (patch),
-      .start_x_i(!offset_q[2]),
-      .start_y_i(!offset_q[5]),
-      .frac_x_i(offset_q[1:0]),
-      .frac_y_i(offset_q[4:3]),
-      .valid_o (interp_valid),
-      .pred_o  (pred),
-      .inter_valid_o(inter_valid_o),
-      .inter_o(inter_o)
-  );
+  // A window starts one sample later in an axis whose offset is not negative.
+  //
+  // The small build lays out the interpolator and the SATD as blocks of their own, which the
+  // layout finds by module name in a netlist without parameters. So there they are not given Cfg
+  // and take their defaults, which are the small build's.
+  if (Cfg == TmeCfgSmall) begin : g_block
+    tme_fme_interp u_interp (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .bit10_i (bit10_i),
+        .valid_i (valid_q),
+        .patch_i (patch),
+        .start_x_i(!offset_q[2]),
+        .start_y_i(!offset_q[5]),
+        .frac_x_i(offset_q[1:0]),
+        .frac_y_i(offset_q[4:3]),
+        .valid_o (interp_valid),
+        .pred_o  (pred),
+        .inter_valid_o(inter_valid_o),
+        .inter_o(inter_o)
+    );
+
+    tme_fme_satd u_satd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .bit10_i     (bit10_i),
+        .clip_i      (clip_i),
+        .valid_i     (interp_valid),
+        .src_i       (source_q[FilterLatency-1]),
+        .pred_i      (pred),
+        .mask_i      (mask_d_q[FilterLatency-1]),
+        .quad_i      (quad_d_q[FilterLatency-1]),
+        .next_valid_o(next_valid_o),
+        .valid_o     (valid_o),
+        .satd_o      (satd_o),
+        .sad_o       (sad_o)
+    );
+  end else begin : g_cfg
+    tme_fme_interp #(
+        .Cfg(Cfg)
+    ) u_interp (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .bit10_i (bit10_i),
+        .valid_i (valid_q),
+        .patch_i (patch),
+        .start_x_i(!offset_q[2]),
+        .start_y_i(!offset_q[5]),
+        .frac_x_i(offset_q[1:0]),
+        .frac_y_i(offset_q[4:3]),
+        .valid_o (interp_valid),
+        .pred_o  (pred),
+        .inter_valid_o(inter_valid_o),
+        .inter_o(inter_o)
+    );
+
+    tme_fme_satd #(
+        .Cfg(Cfg)
+    ) u_satd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .bit10_i     (bit10_i),
+        .clip_i      (clip_i),
+        .valid_i     (interp_valid),
+        .src_i       (source_q[FilterLatency-1]),
+        .pred_i      (pred),
+        .mask_i      (mask_d_q[FilterLatency-1]),
+        .quad_i      (quad_d_q[FilterLatency-1]),
+        .next_valid_o(next_valid_o),
+        .valid_o     (valid_o),
+        .satd_o      (satd_o),
+        .sad_o       (sad_o)
+    );
+  end
 
   assign inter_src_o = source_q[InterLatency-2];
-
-  tme_fme_satd #(
-      .Cfg(Cfg)
-  ) u_satd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .bit10_i     (bit10_i),
-      .clip_i      (clip_i),
-      .valid_i     (interp_valid),
-      .src_i       (source_q[FilterLatency-1]),
-      .pred_i      (pred),
-      .mask_i      (mask_d_q[FilterLatency-1]),
-      .quad_i      (quad_d_q[FilterLatency-1]),
-      .next_valid_o(next_valid_o),
-      .valid_o     (valid_o),
-      .satd_o      (satd_o),
-      .sad_o       (sad_o)
-  );
 
   // Tag
   tag_t [Latency-1:0] tag_q;
