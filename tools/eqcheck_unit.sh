@@ -4,6 +4,8 @@
 # the checker's unset_registers setting, such as chosen_after_reset, and is left out of the job
 # when empty, so the checker's default (fixed) holds. EQUIV_STAGES names the folder of stages
 # that synthesis of the unit alone wrote (SYNTH_STAGES), which the job then takes as hints.
+# EQUIV_BLACKBOXES names the unit's hardened blocks, which stay black boxes on both sides as the
+# macros do.
 set -euo pipefail
 build=$1 unit=$2 netlist=$3 out=$4
 shift 4
@@ -11,6 +13,7 @@ shift 4
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=$(ls "$lib_dir"/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* | sed "s/.*/'&'/" | paste -sd,)
 macros=$(sed -n 's|.*/\(fake[a-z0-9]*_[0-9x]*\)\.sv$|\1|p' rtl/macros_sim.f)
+boxes="$macros ${EQUIV_BLACKBOXES:-}"
 sources=$(grep -v '^//' rtl/macros_sim.f; sed -n 's|^-f ||p' "rtl/tme_$build.f" | xargs -r grep -hv '^//'
   grep -v -e '^//' -e '^-f ' "rtl/tme_$build.f")
 
@@ -18,7 +21,7 @@ sources=$(grep -v '^//' rtl/macros_sim.f; sed -n 's|^-f ||p' "rtl/tme_$build.f" 
 rm -rf "$out" && mkdir -p "$out/in"
 params=()
 for param in "$@"; do params+=(-G "$param"); done
-gatesyn ref --top "$unit" $(printf -- '--blackbox %s ' $macros) "${params[@]}" \
+gatesyn ref --top "$unit" $(printf -- '--blackbox %s ' $boxes) "${params[@]}" \
   --findings "$out/in/findings.txt" -o "$out/in/ref.v" $sources
 cp "$netlist" "$out/in/net.v"
 
