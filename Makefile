@@ -96,11 +96,18 @@ mutants:
 	  $(if $(filter ci,$(MUTANTS)),--ci)
 
 # Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top, and
-# SYNTH_BLACKBOXES names modules that are left as instances without a body
+# SYNTH_BLACKBOXES names modules that are left as instances without a body. A run with another top
+# goes into a folder of its own and keeps its inner stages for the equivalence check.
+synth_dir = $(OUT)/synth/$(1)$(if $(SYNTH_TOP),/$(SYNTH_TOP))
 synth-%:
-	rm -rf $(OUT)/synth/$* && mkdir -p $(OUT)/synth/$*
-	$(SYNTH) $(or $(SYNTH_TOP),$(call top_of,$*)) rtl/tme_$*.f syn/tme.sdc $(OUT)/synth/$* $(SYNTH_PARAMS) \
-	  2>&1 | tee $(OUT)/synth/$*/synth.log
+	rm -rf $(call synth_dir,$*) && mkdir -p $(call synth_dir,$*)
+	$(SYNTH) $(or $(SYNTH_TOP),$(call top_of,$*)) rtl/tme_$*.f syn/tme.sdc $(call synth_dir,$*) $(SYNTH_PARAMS) \
+	  2>&1 | tee $(call synth_dir,$*)/synth.log
+
+synth-%: export SYNTH_STAGES ?= $(if $(SYNTH_TOP),$(abspath $(call synth_dir,$*))/stages)
+
+# A unit with hardened blocks is synthesized alone around them
+synth-%: export SYNTH_BLACKBOXES ?= $(HARD_BLOCKS_$*_$(SYNTH_TOP))
 
 # Two whole engines would need about twice the memory of the large build, which a shared machine
 # cannot spare, so tme_tile2 is built around its engines as black boxes and make synth-tile builds
@@ -108,25 +115,42 @@ synth-%:
 synth-tile2: export SYNTH_BLACKBOXES ?= tme_top_tile
 
 # Layout of one unit of a build from its module in the synthesized netlist, so make synth comes
-# first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. The large
-# and tile builds' units are synthesized one at a time (SYNTH_TOP) and take their configuration.
+# first: UNIT=tme_regs BUILD=small by default, and PNR_ARGS for settings of the flow. A unit that
+# was synthesized alone (SYNTH_TOP) is laid out from that netlist. The large and tile builds' units
+# are synthesized one at a time and take their configuration.
 UNIT ?= tme_regs
 BUILD ?= small
 PNR_JOBS ?= 4
 unit_dir = $(abspath $(OUT)/pnr/$(BUILD)/$(UNIT))
+unit_synth = $(firstword $(wildcard $(OUT)/synth/$(BUILD)/$(UNIT)/netlist.v) $(OUT)/synth/$(BUILD)/netlist.v)
 UNIT_PARAMS ?= $(if $(filter large,$(BUILD)),Cfg=tme_pkg::TmeCfgLarge,$(if $(filter tile,$(BUILD)),Cfg=tme_pkg::TmeCfgTile))
+
+# Hardened blocks of a unit, by build and unit. Each block is synthesized, laid out and proved
+# alone first, and its layout gives the abstract and timing models that the unit's layout places.
+# One layout of the patch RAM serves all three RAMs of the slot.
+HARD_BLOCKS_small_tme_fme := tme_fme_patch_ram tme_fme_interp tme_fme_satd
+hard_blocks = $(HARD_BLOCKS_$(BUILD)_$(UNIT))
+is_block = $(filter $(UNIT),$(foreach name,$(filter HARD_BLOCKS_$(BUILD)_%,$(.VARIABLES)),$($(name))))
 
 .PHONY: pnr equiv
 pnr:
+	$(foreach block,$(hard_blocks),test -s $(OUT)/pnr/$(BUILD)/$(block)/results/asap7/$(BUILD)_$(block)/base/$(block).lef \
+	  || { echo "$(UNIT) places $(block): make pnr UNIT=$(block) BUILD=$(BUILD) first" >&2; exit 1; }; )
 	rm -rf $(unit_dir) && mkdir -p $(unit_dir)
-	awk '/^module $(UNIT)[ (]/,/^endmodule/' $(OUT)/synth/$(BUILD)/netlist.v > $(unit_dir)/$(UNIT).v
+	awk '/^module $(UNIT)[ (]/,/^endmodule/' $(unit_synth) > $(unit_dir)/$(UNIT).v
 	test -s $(unit_dir)/$(UNIT).v
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(unit_dir) NUM_CORES=$(PNR_JOBS) \
-	  UNIT=$(UNIT) BUILD=$(BUILD) UNIT_NETLIST=$(unit_dir)/$(UNIT).v $(PNR_ARGS) > $(unit_dir)/flow.log 2>&1 \
+	  UNIT=$(UNIT) BUILD=$(BUILD) UNIT_NETLIST=$(unit_dir)/$(UNIT).v \
+	  HARD_BLOCKS="$(hard_blocks)" HARD_BLOCK=$(if $(is_block),1) BLOCKS_HOME=$(abspath $(OUT)/pnr/$(BUILD)) \
+	  $(PNR_ARGS) \
+	  all $(if $(is_block),generate_abstract) > $(unit_dir)/flow.log 2>&1 \
 	  || { tail -20 $(unit_dir)/flow.log; exit 1; }
 	syn/layout_report.py $(unit_dir) | tee $(unit_dir)/summary.txt
 
-# Equivalence of the routed netlist of a unit to its RTL
+# Equivalence of the routed netlist of a unit to its RTL, with its hardened blocks as black boxes on
+# both sides. The stages of the unit's own synthesis guide the check where they exist.
+equiv: export EQUIV_BLACKBOXES ?= $(hard_blocks)
+equiv: export EQUIV_STAGES ?= $(wildcard $(abspath $(OUT)/synth/$(BUILD)/$(UNIT)/stages))
 equiv:
 	$(EQUIV_UNIT) $(BUILD) $(UNIT) $(unit_dir)/results/asap7/$(BUILD)_$(UNIT)/base/6_final.v \
 	  $(unit_dir)/equiv $(UNIT_PARAMS)

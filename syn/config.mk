@@ -1,5 +1,6 @@
-# Layout of one unit on ASAP7 from its synthesized module: UNIT (tme_regs ..), BUILD (small or
-# large) and UNIT_NETLIST are given on the command line
+# Layout of one unit or hardened block on ASAP7 from its synthesized module: UNIT (tme_regs ..),
+# BUILD (small or large) and UNIT_NETLIST are given on the command line, and for a unit with
+# hardened blocks also HARD_BLOCKS and BLOCKS_HOME, the folder of the blocks' layouts
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 MACROS := $(basename $(filter fake%,$(notdir $(shell grep -v '^//' $(SYN_DIR)../rtl/macros_sim.f))))
 
@@ -18,6 +19,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Hardened blocks are placed from the abstract and the timing model of each corner that their own
+# layouts wrote, and their layouts join the GDS. The flow's BLOCKS setting expects typical, fast
+# and slow models, where these layouts write one for each of the corners WC and BC.
+block_results = $(BLOCKS_HOME)/$(1)/results/$(PLATFORM)/$(BUILD)_$(1)/base
+export ADDITIONAL_LEFS += $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block))/$(block).lef)
+export ADDITIONAL_GDS = $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block))/6_final.gds)
+WC_LIB_FILES += $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block))/$(block)_WC.lib)
+BC_LIB_FILES += $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block))/$(block)_BC.lib)
+
 # MACRO_HALO=8 widens the channels between macros placed side by side, whose pins on M4 crowd the
 # router there
 MACRO_HALO ?= 2
@@ -29,6 +40,12 @@ PIN_SPACING ?= 1
 export PLACE_PINS_ARGS = -min_distance $(PIN_SPACING) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# A hardened block (HARD_BLOCK=1) ends its power grid in straps on M7, and the unit that places it
+# reaches them from straps on M8 (syn/pdn_hier.tcl)
+ifneq ($(HARD_BLOCK)$(HARD_BLOCKS),)
+export PDN_TCL = $(SYN_DIR)pdn_hier.tcl
+endif
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
@@ -91,29 +108,41 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:*
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# tme_fme: the macro placer would set RAM macros side by side, where the router cannot reach
-# their pins on M4. The 73 macros stand in four back-to-back column pairs across the core instead,
-# each column's pins facing a wide channel of cells. Rows stop 4 um short of the macros so that
-# the wires from the pins have room to turn, and the die is a little larger than the others' to
-# give each channel room.
+# tme_fme: the patch RAMs, the interpolator and the SATD are hardened blocks, laid out first. The
+# three patch RAMs stand along the bottom of the die, the interpolator over the middle one with a
+# channel of 80 um between for the half select and the loader, and the SATD east of it. The table
+# and result RAMs stand in one column pair west of the interpolator. The die leaves the top's
+# cells about four times their area.
 ifeq ($(UNIT),tme_fme)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 600.48 540
+export CORE_AREA = 2.16 2.16 598.32 537.84
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
-# Routes go up to M9. Every east-west wire crosses the column pairs, and up to M7 only M6 runs
-# that way above the macros. Its overflow made the detailed router take nets of 30 um around
-# detours of 300 um to 570 um, which left 2,029 slew violations after routing.
+export MACRO_ROWS_HALO_Y = 4
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude bottom:*
+# The blocks take M1 to M7, so wires between their far sides cross them on M8 and M9
 export MAX_ROUTING_LAYER = M9
-# At 40% the router left 298 shorts on M6 in the channels between the column pairs
-export CORE_UTILIZATION = 35
-# Repair aims 30 ps past zero for hold and setup, because the detailed routes took 30 ps to
-# 50 ps of hold from the patch RAM pins and the patch register inputs, and 17 ps of setup from
-# the loader's next-read outputs, after a repair that aimed 10 ps and 0 ps past zero
+# Repair aims 30 ps past zero for hold and setup, and once more on the routed design with 5 ps,
+# because the detailed routes took up to 50 ps of hold back from the loader's patch registers in
+# the layout of the unit as a whole
 export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 30
-# The detailed routes still took up to 50 ps of hold back at those pins, so the routed design is
-# repaired once more on extracted wires and its touched nets are routed again. That repair aims
-# 5 ps past zero, since the final extraction sees the same wires.
 export POST_DETAIL_ROUTE_TCL = $(ROUTED_REPAIR_TCL)
 export ROUTED_HOLD_MARGIN = 5
 export ROUTED_SETUP_MARGIN = 5
+endif
+
+# tme_fme_patch_ram: the 20 macros of a patch RAM come in three pieces of six or seven, and each
+# piece fills one column pair, four macros tall, so that its enable and address registers sit
+# beside their own macros. The die leaves channels of about 20 um at the edges and 38 um between
+# the pairs. tme_fme places the blocks along the bottom of its die, so their pins keep off the
+# bottom edge.
+ifeq ($(UNIT),tme_fme_patch_ram)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 172.8 159.84
+export CORE_AREA = 2.16 2.16 170.64 157.68
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme_patch_ram.tcl
+export MACRO_ROWS_HALO_X = 4
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks -exclude bottom:*
 endif

@@ -36,6 +36,18 @@ if {$design eq "tme_win"} {
   set_input_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports $landed_data]
 }
 
+# In a refinement slot of tme_fme the patch read runs from the macros of a patch RAM through the
+# half select of tme_fme_patches into the first four taps of the interpolator's horizontal pass.
+# The RAM sends its macros' outputs straight to its port but reaches them through its own clock
+# tree, which took 320 ps at WC, so it keeps 30% of the period. The taps, whose phase comes from
+# a register of the slot, take 60%, because they missed half the period by 90 ps in synthesis.
+# The select and the wires between the blocks get the 10% left.
+if {$design eq "tme_fme_patch_ram"} {
+  set_output_delay -max [expr {0.7 * $clock_period}] -clock clk [get_ports {rd_data_o[*]}]
+} elseif {$design eq "tme_fme_interp"} {
+  set_input_delay -max [expr {0.4 * $clock_period}] -clock clk [get_ports {patch_i[*] frac_x_i[*]}]
+}
+
 if {$design eq "tme_regs"} {
   set_output_delay -max [expr {$clock_period - $driver_share}] -clock clk [get_ports abort_o]
 } elseif {$design ne "" && ![string match tme_top* $design]} {
