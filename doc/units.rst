@@ -135,6 +135,12 @@ entries and strips a tile job reads. A row of a picture 8192 samples wide at
 10 bits spans 16 KB, so its requests differ from those of a narrower picture
 only in their addresses, and the 4 KB split treats them alike.
 
+A burst takes its credit when it is granted and returns it in the cycle after
+its last beat, so no R channel input reaches the credit count within a cycle.
+The limit of 64 then counts a finished burst for one more cycle. idle_o leaves
+that credit out, so during a drop it can rise in the cycle after the last beat
+of the last burst.
+
 tme_win
 -------
 
@@ -622,7 +628,8 @@ loader reads up to one 16-sample reference row and one 8-sample source row per
 cycle, and a region takes 16 cycles to load. Patches are kept for three groups:
 the one waiting for its quarter step, the one in its half step and the one
 being loaded. A group's patches are loaded once its CU words have been copied,
-and a buffer is reused when the winners of its group have been written.
+and a buffer is reused once the last patch read of its group has been made (see
+Groups and steps).
 
 A slot reads one whole patch with its source block each cycle, 2,560 bits in
 the small build and 3,200 in the large one, so the patch buffer is as wide as
@@ -654,6 +661,11 @@ and the window is picked from these half sums in the next stage, where the
 halves are added. The pick depends on the sign of the region's offset, and its
 select reaches every sample, which left too little of the cycle for the filter
 taps behind it.
+
+The vertical pass registers four sums of two taps each and adds them in the
+next stage, where the result returns to 14 bits. Two sums of four taps had
+only a few picoseconds to spare in the large build and missed the clock in the
+tile build.
 
 The SATD block registers the 4-point transforms of the rows apart from those
 of the columns, because the residual, its clip and all four butterfly levels
@@ -769,6 +781,23 @@ one, more than the pipeline depth, so the slots never wait for a winner. A half
 step also waits until every patch of its group has been loaded. Loading group
 g + 2 starts when the quarter step of group g - 1 frees its buffer.
 
+A buffer is freed when the quarter step of its group is done, in the cycle its
+winners leave the tracker (``step_done``). Every patch read of the step then
+lies more than ten cycles back, behind the slots and the tracker. A group with
+a final pass keeps its buffer until the pass has issued its last cycle, however
+long tme_bi holds the stream. The winners are written out to the result RAM
+after the free, and the write-out needs only the group's splits, so
+tme_fme_result copies them when the step ends. The next group's CU words can
+be written into the buffer's context three cycles after the free, and its
+loader writes the first patch row later still.
+
+Three assertions check the rule. A read of a step (``a_step_reads_own`` in
+tme_fme_issue) and a read of a final pass (``a_final_reads_own`` in tme_fme)
+must find their own group loaded in the buffer, and a loader may write only
+into the buffer of the group it loads, before that group counts as loaded
+(``a_write_loading`` in tme_fme). A buffer refilled under any reader fails one
+of them.
+
 Final predictions
 ~~~~~~~~~~~~~~~~~
 
@@ -787,8 +816,8 @@ pass cycle is issued only against a free place in the buffer, and it takes the
 slots for that cycle ahead of the running step, which simply resumes in the
 next cycle. A quarter step does not start while a pass is still waiting to be
 issued, and a group's patch buffer is freed only after its pass. With an
-always-ready tme_bi the pass adds 95 cycles to a CTU (2,967 instead of
-2,872). A buffer of four beats would save about 50 of them, at twice the
+always-ready tme_bi the pass adds 106 cycles to a CTU (2,949 instead of
+2,843). A buffer of four beats would save about 50 of them, at twice the
 13,700 flops of the two-beat buffer.
 
 .. list-table:: Final-prediction stream, one per lane
@@ -830,11 +859,12 @@ region, which is as much as the slots need for the region's 17 positions, so
 refinement is bound by the loader and not by the datapath. A loader also
 spends three cycles on describing the first region of each group before its
 reads start. A loader that has finished its group can wait for a buffer, and a
-buffer is freed only when the winners of its group are written, so the depth
-of the slot and tracker pipeline counts as well. The tenth slot stage costs 8
-cycles per CTU in the large build and 9 in the small one. The unit testbench
-grants every read at once and measures the cycles from the token's acceptance
-to the offer to tme_out:
+buffer is freed only when its group's quarter step has left the tracker, or
+when its final pass has been issued, so the depth of the slot and tracker
+pipeline counts as well. The write-out of the winners does not, because it
+runs after the free. The unit testbench grants every read at once and measures
+the cycles from the token's acceptance to the offer to tme_out (``fme_large``,
+``fme_bi_large`` and ``fme_small`` in ``make test``):
 
 .. list-table:: Refinement cycles per CTU and lane
    :header-rows: 1
@@ -843,10 +873,10 @@ to the offer to tme_out:
      - Large
      - Small
    * - Refinement on
-     - 2,872
-     - 9,423
+     - 2,843
+     - 9,365
    * - Refinement and bi-prediction on
-     - 2,967
+     - 2,949
      - none
    * - Refinement off, bi-prediction on
      - 1,272
@@ -869,8 +899,8 @@ slot and two read ports per loader in tme_win.
 
 In the top level the loaders are granted every read as well, so refinement of
 a CTU takes the same cycles as in the unit testbench. The throughput run
-(two CTU rows of a 3840-wide picture, one reference, 64 cycles of read
-latency) measures the whole pipeline:
+(``top_refine_throughput``, two CTU rows of a 3840-wide picture, one
+reference, 64 cycles of read latency) measures the whole pipeline:
 
 .. list-table:: Top-level throughput with refinement
    :header-rows: 1
@@ -879,10 +909,10 @@ latency) measures the whole pipeline:
      - Cycles per CTU
      - Target
    * - Large, 10 bits
-     - 2,924
+     - 2,895
      - 3,100
    * - Small, 8 bits
-     - 9,481
+     - 9,423
      - 12,500
 
 In the large build the period is longer than refinement alone, because the
