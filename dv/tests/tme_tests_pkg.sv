@@ -73,6 +73,7 @@ package tme_tests_pkg;
         "top_tile_errors": test_tile_errors();
         "top_tile_ring_wait": test_tile_ring_wait();
         "top_tile_partial_edges": test_tile_partial_edges();
+        "top_tile_right_edge": test_tile_right_edge();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();

@@ -451,3 +451,60 @@ task test_tile_partial_edges();
     foreach (tiles[i]) run_job(tiles[i]);
   end
 endtask
+
+// Refined lane-0 PUs whose refinement patch starts right of column 8191. A patch starts 4
+// samples left of the PU's block at the integer best, and the refined MV is within 3 quarter
+// samples of it, so we count from 5 samples left of the refined MV's integer part.
+function int unsigned patches_past_8191(tme_job job);
+  int unsigned hits = 0;
+  foreach (job.records[r]) begin
+    for (int unsigned p = 0; p < TbCfg.PusPerLane; p++) begin
+      entry_fields_t e = decode_entry(job.records[r].beats[3+p]);
+      int start = 64 * int'(job.records[r].header.cx) + int'(scoreboard.pu_table[p].x) +
+          (e.mv_x >>> 2) - 5;
+      if (e.refined && start > int'(MaxWidth) - 1) hits++;
+    end
+  end
+  return hits;
+endfunction
+
+// The last CTU columns of the widest picture with every true MV at the right edge of the range,
+// so that the last column refines against samples right of the picture only
+task test_tile_right_edge();
+  tme_job picture;
+  tme_job tiles[$];
+  int dx[];
+  int dy[];
+  write_lambda_table();
+  write_program(0, program_range_edges());
+  picture = new_job(MaxWidth, 128);
+  picture.refine = 1;
+  picture.amp = TbCfg.Amp;
+  picture.budget = EdgeBudget;
+  dx = new[picture.block_cols() * picture.block_rows()];
+  dy = new[picture.block_cols() * picture.block_rows()];
+  foreach (dx[i]) begin
+    dx[i] = int'(picture.range_x) - 1;
+    dy[i] = (i / picture.block_cols()) % 3 - 1;
+  end
+  content.fill_texture(picture.ref_base[0], picture.ref_stride[0], picture.bps(), picture.width,
+                       picture.height);
+  content.fill_moved(picture.src_base, picture.src_stride, picture.ref_base[0],
+                     picture.ref_stride[0], picture.bps(), picture.width, picture.height, dx, dy,
+                     1);
+  content.fill_qp(picture.qp_base, picture.qp_stride, picture.ctu_cols(), picture.ctu_rows(), 22,
+                  34);
+  if (TbCfg.Lanes == 2) begin
+    add_second_reference(picture, 3);
+    picture.bi = 1;
+  end
+
+  tiles.push_back(tile_of(picture, MaxCtuCols - 3, 0));
+  tiles.push_back(tile_of(picture, MaxCtuCols - 1, 1));
+  foreach (tiles[i]) begin
+    run_job(tiles[i]);
+    $display("tile %0d+%0d: %0d refined PUs with their patch right of column %0d",
+             tiles[i].tile_first, tiles[i].tile_count(), patches_past_8191(tiles[i]), MaxWidth - 1);
+    if (patches_past_8191(tiles[i]) == 0) tb_fail("no refinement patch right of the picture");
+  end
+endtask
