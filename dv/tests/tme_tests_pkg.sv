@@ -76,6 +76,7 @@ package tme_tests_pkg;
         "top_tile_partial_edges": test_tile_partial_edges();
         "top_refine_extremes": test_refine_extremes();
         "top_read_limit": test_read_limit();
+        "top_tile_right_edge": test_tile_right_edge();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
