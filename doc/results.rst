@@ -471,16 +471,22 @@ its unit. The tile split widened the job and token types of the package. We
 compared each unit's module in the netlists that ``make synth-small`` gave
 before and after the split, and every one had changed, including tme_rd,
 tme_seq and tme_sad, whose RTL did not. These three were therefore laid out
-and proved again, and no earlier layout of the small build stands. tme_bi,
-synthesized alone with ``make synth-large SYNTH_TOP=tme_bi``, had changed in
-the same way and was laid out and proved again too. The small build's units
-were cut from a synthesis run (+116.4 ps) made before the ring checks of
-tme_win and tme_hv were fenced off from synthesis. Those checks drive no
-output, and ``make equiv`` of tme_win and tme_hv proves their routed netlists
-equal to the current RTL. tme_rd was laid out and proved again from the run of
-``make synth-small`` in the timing table (+180.9 ps), after its credit count
-changed. The tme_fme row was made before its interpolator's vertical pass
-changed.
+and proved again, and no earlier layout of the small build stands. The small
+build's units were cut from a synthesis run (+116.4 ps) made before the ring
+checks of tme_win and tme_hv were fenced off from synthesis. Those checks
+drive no output, and ``make equiv`` of tme_win and tme_hv proves their routed
+netlists equal to the current RTL. The tme_fme row was made before its
+interpolator's vertical pass changed.
+
+The tme_rd and tme_bi rows are those of this revision's RTL, in which the
+credit count of tme_rd takes the registered burst completion and its own copy
+of the AR valid, and tme_bi averages the 17-bit intermediate predictions in
+18 bits. tme_rd was cut from a new run of ``make synth-small`` on this
+revision, which gave +136.9 ps at a write data pin of tme_fme's table RAM and
++192.7 ps at tme_rd's own worst endpoint. The timing table's run, with
++180.9 ps, was made before the 17-bit change. tme_bi was cut from its own run
+of ``make synth-large SYNTH_TOP=tme_bi`` (146,028 cells, +358.1 ps). Both
+units met every limit at the first attempt with their existing settings.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -521,10 +527,10 @@ changed.
      - 0 / 0
      - yes
    * - tme_rd
-     - 67,791
+     - 67,434
      - 0
-     - 635.8 / 937.0
-     - 40.0 / 7.7
+     - 676.1 / 942.9
+     - 38.2 / 5.6
      - 0 / 0
      - yes
    * - tme_hv
@@ -535,10 +541,10 @@ changed.
      - 0 / 0
      - yes
    * - tme_bi (large build)
-     - 415,529
+     - 429,498
      - 0
-     - 430.1 / 636.2
-     - 29.7 / 3.9
+     - 318.8 / 632.3
+     - 56.4 / 4.1
      - 0 / 0
      - yes
    * - tme_win
@@ -644,6 +650,15 @@ the flow's own hold repair after it has no buffers left to spend.
      - Hold buffers after clock tree + global route
      - Layout time
      - Equivalence check
+   * - tme_rd
+     - 5,540 + 137
+     - 3.4 minutes at ``PNR_JOBS=3`` on a shared machine
+     - proved in 118 s on a shared machine (77 s of CPU time), 0.4 GB
+   * - tme_bi (large build)
+     - 34,866 + 1,828
+     - 9.3 minutes at ``PNR_JOBS=3`` on a shared machine, 2.7 GB
+     - proved in 410 s on a shared machine (396 s of CPU time), 2.5 GB, with
+       the stages of its own synthesis
    * - tme_hv
      - 27,340 + 3,287
      - 23 to 34 minutes at ``PNR_JOBS=3``
