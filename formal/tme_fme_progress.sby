@@ -6,6 +6,8 @@
 # refining CTU is offered only after 9,365 cycles, out of reach of bmc: each frame holds about
 # 9,500 variables of free table data, and bmc3 needed about five minutes for its first 270
 # frames. The simulator tests that bind the same check cover refining CTUs instead.
+# The interpolator's filter loops unroll past the front end's default limit of 4,000, so the unit
+# is read with a higher one.
 [tasks]
 copy
 
@@ -19,7 +21,7 @@ abc bmc3
 [script]
 read_slang -D FORMAL -f rtl/macros_sim.f -f rtl/tme_small.f tme_fv_fme_dut.sv tme_fv_fme_check.sv tme_fv_fme.sv -f flags.f --top tme_fv_fme --blackboxed-module tme_fv_fme_dut
 delete =tme_fv_fme_dut
-read_slang --ignore-assertions -f rtl/macros_sim.f -f rtl/tme_small.f tme_fv_fme_dut.sv --top tme_fv_fme_dut --blackboxed-module tme_ram_1r1w
+read_slang --ignore-assertions --unroll-limit=16384 -f rtl/macros_sim.f -f rtl/tme_small.f tme_fv_fme_dut.sv --top tme_fv_fme_dut --blackboxed-module tme_ram_1r1w
 cutpoint -blackbox
 setparam -unset Large tme_fv_fme/t:tme_fv_fme_dut
 setparam -unset Cfg tme_fv_fme/t:tme_fv_fme_dut
