@@ -8,10 +8,7 @@ tile build's. The layout is made unit by unit from each unit's module in the
 small build's netlist, or from the unit synthesized alone, with one config
 (``syn/config.mk``) and one SDC (``syn/tme.sdc``) for every unit. The figures
 below are those of the current RTL, and each names the make target that
-measured it. The syntheses of the large and tile builds, their gate-level
-tests and the layout of tme_fme are the exceptions, as they were made before
-the latest change to the refinement interpolator and the read engine. The
-throughput and accuracy figures are given in the README.
+measured it. The throughput and accuracy figures are given in the README.
 
 Synthesis
 ---------
@@ -30,69 +27,69 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,270
-     - 4,122
+     - 23,414
+     - 4,133
      - 6,338
      - 1
      - 8,192
    * - tme_rd
-     - 24,317
-     - 4,064
+     - 24,276
+     - 4,060
      - 6,277
      - 2
      - 16,384
    * - tme_win
-     - 45,110
-     - 41,689
+     - 45,350
+     - 41,714
      - 9,253
      - 20
      - 851,968
    * - tme_hv
-     - 102,032
-     - 40,739
+     - 102,179
+     - 40,731
      - 19,935
      - 356
      - 603,008
    * - tme_sad
-     - 15,246
-     - 2,078
+     - 15,404
+     - 2,082
      - 2,274
      - 0
      - 0
    * - tme_seq
-     - 3,846
-     - 529
+     - 3,848
+     - 530
      - 672
      - 0
      - 0
    * - tme_mvp
-     - 75,253
-     - 13,454
+     - 74,861
+     - 13,426
      - 16,820
      - 10
      - 81,920
    * - tme_fme
-     - 282,885
-     - 61,311
-     - 40,041
+     - 283,604
+     - 61,370
+     - 40,094
      - 73
      - 598,016
    * - tme_out
-     - 9,409
-     - 1,487
+     - 9,468
+     - 1,489
      - 2,505
      - 0
      - 0
    * - top glue
-     - 5,153
+     - 5,155
      - 749
      - 1,424
      - 0
      - 0
    * - Total
-     - 586,521
-     - 170,220
-     - 105,539
+     - 587,559
+     - 170,284
+     - 105,592
      - 462
      - 2,159,488
 
@@ -107,75 +104,75 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,787
-     - 4,225
+     - 23,767
+     - 4,220
      - 6,353
      - 1
      - 8,192
    * - tme_rd
-     - 24,642
-     - 4,097
-     - 6,403
+     - 24,676
+     - 4,110
+     - 6,405
      - 2
      - 16,384
    * - tme_win
-     - 396,915
-     - 170,285
+     - 392,404
+     - 170,016
      - 21,289
      - 1,584
      - 2,802,688
    * - tme_hv
-     - 240,638
-     - 112,227
+     - 247,206
+     - 112,374
      - 43,608
      - 1,084
      - 1,842,688
    * - tme_sad
      - 92,434
-     - 12,243
+     - 12,242
      - 9,844
      - 0
      - 0
    * - tme_seq
-     - 7,787
-     - 1,064
+     - 7,809
+     - 1,069
      - 1,344
      - 0
      - 0
    * - tme_mvp
-     - 308,166
-     - 51,729
+     - 307,868
+     - 51,744
      - 72,114
      - 28
      - 229,376
    * - tme_fme
-     - 1,998,449
-     - 392,525
-     - 254,206
+     - 2,023,784
+     - 393,357
+     - 271,844
      - 434
      - 1,916,928
    * - tme_bi
-     - 142,337
-     - 24,924
-     - 36,352
+     - 144,971
+     - 25,176
+     - 36,608
      - 8
      - 32,768
    * - tme_out
-     - 12,744
+     - 12,765
      - 2,005
      - 3,298
      - 0
      - 0
    * - top glue
-     - 6,895
-     - 985
+     - 6,915
+     - 989
      - 1,834
      - 0
      - 0
    * - Total
-     - 3,254,794
-     - 776,308
-     - 456,645
+     - 3,284,599
+     - 777,302
+     - 474,541
      - 3,141
      - 6,849,024
 
@@ -189,75 +186,75 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 24,124
-     - 4,234
+     - 23,985
+     - 4,228
      - 6,353
      - 1
      - 8,192
    * - tme_rd
-     - 24,500
-     - 4,106
-     - 6,403
+     - 24,581
+     - 4,113
+     - 6,405
      - 2
      - 16,384
    * - tme_win
-     - 490,026
-     - 224,488
+     - 488,548
+     - 224,432
      - 26,072
      - 2,136
      - 3,791,872
    * - tme_hv
-     - 261,488
-     - 124,913
+     - 260,626
+     - 124,908
      - 45,004
      - 1,240
      - 2,092,288
    * - tme_sad
      - 92,434
-     - 12,243
+     - 12,242
      - 9,844
      - 0
      - 0
    * - tme_seq
-     - 7,744
-     - 1,063
+     - 7,771
+     - 1,066
      - 1,344
      - 0
      - 0
    * - tme_mvp
-     - 309,031
-     - 51,787
+     - 306,149
+     - 51,634
      - 72,114
      - 28
      - 229,376
    * - tme_fme
-     - 2,002,816
-     - 392,964
-     - 254,206
+     - 2,022,238
+     - 393,291
+     - 271,844
      - 434
      - 1,916,928
    * - tme_bi
-     - 141,658
-     - 24,926
-     - 36,436
+     - 144,314
+     - 25,183
+     - 36,692
      - 8
      - 32,768
    * - tme_out
-     - 12,751
-     - 2,004
+     - 12,510
+     - 2,002
      - 3,298
      - 0
      - 0
    * - top glue
-     - 6,905
-     - 987
+     - 6,906
+     - 988
      - 1,834
      - 0
      - 0
    * - Total
-     - 3,373,477
-     - 843,714
-     - 462,908
+     - 3,390,062
+     - 844,086
+     - 480,804
      - 3,849
      - 8,087,808
 
@@ -274,22 +271,22 @@ estimated by fan-out.
      - Run
      - Measured by
    * - Small
-     - +180.9
-     - beat register behind the read ID (``tme_rd``)
-     - 586,521
-     - 183 s of CPU time, 1.7 GB
+     - +136.9
+     - write data of the refinement table RAM (``tme_fme``)
+     - 587,559
+     - 178 s of CPU time, 1.8 GB
      - ``make synth-small``
    * - Large
-     - +1.8
-     - interpolator's vertical pass in a refinement slot (``tme_fme``)
-     - 3,254,794
-     - 1,862 s of CPU time, 21 minutes, 10.6 GB
+     - +33.2
+     - part-region register of the refinement issue (``tme_fme``)
+     - 3,284,599
+     - 1,210 s of CPU time, 10.7 GB
      - ``make synth-large``
    * - Tile
-     - -40.2
-     - interpolator's vertical pass in a refinement slot (``tme_fme``)
-     - 3,373,477
-     - 1,908 s of CPU time, 17 minutes, 10.9 GB
+     - +53.3
+     - write data of the refinement table RAM (``tme_fme``)
+     - 3,390,062
+     - 1,155 s of CPU time, 9.5 GB
      - ``make synth-tile``
    * - tme_tile2, its own logic with the engines as black boxes
      - +766.8
@@ -299,34 +296,31 @@ estimated by fan-out.
      - ``make synth-tile2``
 
 Synthesis's own estimate of the layout, with the clock tree and the buffers
-that repair will add, meets the clock with 404 ps to spare in the small
-build, 245 ps in the large one and 115 ps in the tile build. The large
-build's margin before repair fell from +18.7 ps before the tile split to
-+1.8 ps, at the same kind of endpoint.
+that repair will add, meets the clock with 393 ps to spare in the small
+build, 264 ps in the large one and 230 ps in the tile build.
 
-The large and tile rows were measured before the two changes described
-next and have not been measured since. The tile build then missed the clock
-before repair at three endpoints, with a total of -80.5 ps. Two were bits of
-one interpolator's vertical pass (-40.2 ps and -24.1 ps), and the third was
-the reservation count of tme_rd behind ARREADY (``axi_rsp_i[264]`` to
-``reserved_q[6]``, -16.1 ps). The tile build differs from the large build
-only in its ring slots (11 full-precision and 8 H slots per lane against 8
-and 6), which add 93,000 cells to tme_win and 21,000 to tme_hv. tme_fme and
-tme_rd are the same RTL with the same configuration in both builds, so these
-three paths were the spread between two syntheses of the same logic, which
-the large build's +1.8 ps left no room for.
+The tile build used to miss the clock before repair at three endpoints, with a
+total of -80.5 ps. Two were bits of one interpolator's vertical pass
+(-40.2 ps and -24.1 ps), and the third was the reservation count of tme_rd
+behind ARREADY (``axi_rsp_i[264]`` to ``reserved_q[6]``, -16.1 ps). The large
+build, whose tme_fme and tme_rd are the same RTL with the same configuration,
+met the same paths with only +1.8 ps to spare, so the three misses were the
+spread between two syntheses of the same logic.
 
 The vertical pass now registers four sums of two taps instead of two of four
-and adds them in the next stage, so its latency is unchanged. Synthesis had
+and adds them in the next stage, so its latency is unchanged, and every
+output row takes its own kept copy of the vertical phase. Synthesis had
 built tme_rd's count from the grant, which drives every AR register, so
 ARREADY reached it through two nets of about 50 loads each and an adder. The
 count now takes ARREADY through its own kept copy of the AR valid, and a
 burst returns its credit a cycle after its last beat, so the R channel no
-longer reaches the count either. In the small build the vertical pass went
-from +114.7 ps to +273.4 ps and the count from +342.3 ps to +669.5 ps. Paths whose RTL did not change moved by up to
-about 60 ps between the two runs, the SATD row register from +303.5 ps to
-+240.8 ps and the beat register of tme_rd from +230.6 ps to +180.9 ps. The
-tile build is not signed off until ``make synth-tile`` meets the clock.
+longer reaches the count either. In this revision's runs the vertical pass
+has +264.5 ps in the small build, +250.9 ps in the large build and
++249.7 ps in the tile build, and the count +695.8 ps in the tile build. All
+three builds meet the clock before repair, with no negative slack
+anywhere, and their worst endpoints now lie in the refinement table's write
+data and the issue unit's part-region register. Between two runs, paths whose
+RTL did not change moved by up to about 60 ps.
 
 The SATD block of each refinement slot registers
 the 4-point transforms of the rows apart from those of the columns, because
