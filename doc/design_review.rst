@@ -65,8 +65,8 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Two PU groups interleaved, and a cycle-exact schedule in the
        specification.
-     - ``top_refine_throughput_large`` measures 2,924 cycles per CTU, and
-       refinement of each CTU takes the 2,872 cycles that the unit test
+     - ``top_refine_throughput_large`` measures 2,895 cycles per CTU, and
+       refinement of each CTU takes the 2,843 cycles that the unit test
        (``fme_large``) measures with free reads. Passing.
    * - 6
      - An 8x8 position fills 64 of 256 SATD lanes, so the 64 8x8 PUs take
@@ -74,7 +74,7 @@ yet, and a test marked failing is in the known-issues list of the README.
      - high
      - Four independent 8x8 block slots per cycle (sixteen 4x4), each with its
        own PU and phase.
-     - ``fme_large`` and ``fme_small`` measure 2,872 and 9,423 cycles per CTU
+     - ``fme_large`` and ``fme_small`` measure 2,843 and 9,365 cycles per CTU
        with every read granted, the same for every CTU. Passing.
    * - 7
      - A temporal start at x = -140 with offsets 0 and 1 clamps both to -128,
@@ -105,7 +105,7 @@ yet, and a test marked failing is in the known-issues list of the README.
      - ``rd_limit_small`` and ``rd_limit_large`` check the 64 bursts in
        flight, and ``top_measure_latency_large`` runs two 10-bit references
        with refinement at 64 and 200 cycles of read latency against the
-       3,137-cycle period (2,940 and 2,943 cycles per CTU). Passing.
+       3,137-cycle period (2,912 and 2,915 cycles per CTU). Passing.
    * - 10
      - A quarter has one start point per step but four independently moving
        16x16 PUs, so a rate-2 first step caps accuracy near 82%.
@@ -231,7 +231,7 @@ plan.
      - The pass uses all four SATD slots and only runs for bi-prediction jobs.
      - ``top_measure_latency_large`` with two 10-bit references, refinement
        and bi-prediction at 64 and 200 cycles of read latency
-       (``top_measure_latency_bi_large``, 3,043 and 3,048 cycles per CTU).
+       (``top_measure_latency_bi_large``, 3,026 and 3,031 cycles per CTU).
        Passing.
    * - C6
      - A read error response and a write error response can arrive in the
@@ -438,8 +438,8 @@ make test, in the small and large builds (the large build's names end in
      - ``tile2_measure_throughput``, ``tile2_measure_refine``,
        ``tile2_measure_latency_64``, ``tile2_measure_latency_200`` and
        ``tile2_measure_reads`` in the tile build, and
-       ``tile2_measure_refine_large``. Pass, but for latency 200, where the
-       right tile takes 3,141.0 cycles per CTU against 3,137 (failing).
+       ``tile2_measure_refine_large``. Pass, with the right tile at 3,131
+       cycles per CTU at latency 200.
    * - T4
      - The motion field when the split moves. Frame t splits at 60/60 and
        frame t+1 at 64/56. Engine 0's job for t+1 reads the field blocks of

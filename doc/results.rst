@@ -312,7 +312,10 @@ lane against 8 and 6), which add 93,000 cells to tme_win and 21,000 to
 tme_hv. tme_fme and tme_rd are the same RTL with the same configuration in
 both builds, so these three paths are the spread between two syntheses of
 the same logic, which the large build's +1.8 ps leaves no room for. The
-tile build is not signed off until they meet.
+tile build is not signed off until they meet. The slacks in this section were
+measured before the vertical pass was registered as four two-tap sums and the
+read engine's credit was returned a cycle after the last beat, and synthesis
+has not been run since.
 
 The SATD block of each refinement slot registers
 the 4-point transforms of the rows apart from those of the columns, because
