@@ -70,16 +70,16 @@ elab-%:
 test:
 	dv/run_tests.sh -s $(SIM_TEST) -o $(OUT)/tests $(addprefix -n ,$(TESTS))
 
-# The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it. Each
-# model of the list is built once, beside the tests, and a test starts as soon as its own model
-# is built. The builds run under this recipe's shell, so that their CPU time is counted with the
+# The test list of dv/coverage.sh tests, or with TESTS="NAME.." only those lines of it, run in
+# that list's order. Each model of the list is built once, beside the tests, and a test starts as
+# soon as its own model is built. The builds run under this recipe's shell, so that their CPU time is counted with the
 # target's. A test keeps two hours, since its time includes the wait for its model.
 coverage:
 	rm -rf $(OUT)/coverage && mkdir -p $(OUT)/coverage/models
 	dv/coverage.sh tests $(TESTS) > $(OUT)/coverage.list
 	dv/coverage.sh build $(OUT)/coverage.list $(OUT)/coverage & \
 	echo $$! > $(OUT)/coverage/models/pid; \
-	TEST_LIST=$(OUT)/coverage.list TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} \
+	TEST_LIST=$(OUT)/coverage.list TEST_ORDER=list TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} \
 	  dv/run_tests.sh -s 'dv/coverage.sh run' -o $(OUT)/coverage || status=$$?; \
 	wait; \
 	dv/coverage.sh report $(OUT)/coverage; exit $${status:-0}

@@ -65,8 +65,10 @@ dropped+=(tile2_measure_refine_large top_tile_predictors_large top_tile_rows68_l
 # took 199 s of CPU time to verilate and wrote 437 MB of C++, more than twice the large build's
 # model, and the stub model builds in under a minute.
 #
-# The small build's top-level tests come first, because their model is built long before the
-# large one, and the runner keeps the list order within the top-level and unit tests.
+# The runner keeps the order of this list, so that no test waits for its model while another
+# model is ready. The small build's top-level tests come first, because their model is built long
+# before the large one, then those of the large build, and the unit tests last, whose models are
+# built after both. Within each group the runs from unknown values go first, as in make test.
 if [[ $1 == tests ]]; then
   shift
   names=$(IFS='|'; echo "${*:-[^[:space:]]+}")
@@ -74,9 +76,10 @@ if [[ $1 == tests ]]; then
     grep -E "^[[:space:]]*($names)[[:space:]]" |
     grep -v -E "^($(IFS='|'; echo "${dropped[*]}"))[[:space:]]" |
     awk '$2 == "small" || $2 == "large"' |
-    awk '!($1 ~ /^formal_/ && $3 == "tb") {print ($2 == "small" && $3 == "tb" ? 0 : 1), NR, $0}' |
-    sort -k1,1n -k2,2n |
-    cut -d' ' -f3-
+    awk '!($1 ~ /^formal_/ && $3 == "tb") {
+      print ($3 != "tb" ? 2 : $2 == "small" ? 0 : 1), ($6 == "-" ? 0 : 1), NR, $0}' |
+    sort -k1,1n -k2,2n -k3,3n |
+    cut -d' ' -f4-
   exit
 fi
 

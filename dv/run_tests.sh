@@ -38,10 +38,15 @@ fi
 # from it, which take several times as long as those of the small build, and the unit tests last,
 # so that no long run is left alone at the end. The long runs on tiles lead, because their
 # pictures are twice as wide as those of the other long runs. Within each group the runs from
-# unknown values go first, being the slower.
-awk '{print (/ \+long/ ? (/ \+test=top_tile_/ ? 0 : 1) : $3 !~ /^tb(_tile2)?$/ ? 4 : $2 != "small" ? 2 : 3),
-       ($6 == "-" ? 0 : 1), NR, $0}' \
-  "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
+# unknown values go first, being the slower. TEST_ORDER=list keeps the order of a list that was
+# written for its own run, as the coverage run's list is.
+if [[ ${TEST_ORDER:-} == list ]]; then
+  cp "$out/selected" "$out/order"
+else
+  awk '{print (/ \+long/ ? (/ \+test=top_tile_/ ? 0 : 1) : $3 !~ /^tb(_tile2)?$/ ? 4 : $2 != "small" ? 2 : 3),
+         ($6 == "-" ? 0 : 1), NR, $0}' \
+    "$out/selected" | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4- > "$out/order"
+fi
 
 # One folder per test, holding its log and exit code
 run_one() {
