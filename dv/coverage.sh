@@ -5,8 +5,9 @@
 set -euo pipefail
 
 # The coverage run leaves out these tests of dv/tests.list, which make test still runs. Unless
-# said otherwise, every RTL line and branch point that a test hit on a full run was also hit by
-# another test. dv/coverage_redundant.py lists such tests, and whole models, from a finished run.
+# said otherwise, every RTL line, branch point and cover point that a test hit on a run of the
+# full list was also hit by a test that stays. dv/coverage_redundant.py finds such tests and
+# whole models from a finished run, and gives the figures of the list without them.
 # The top-level runs of the formal checkers are left out below as well, because each binds its
 # checker into the top level, which makes a model of its own, and the checkers hold no RTL lines.
 
@@ -32,8 +33,7 @@ dropped+=(formal_regs_small)
 
 # Small build: the tests of the window and rings, the refinement unit and the SAD tree, the formal
 # wrappers' testbench and the two throughput runs, of which top_refine_throughput is the build's
-# longest. winhv_small stays, because the window's source banks were rebuilt after that run was
-# measured, and no top-level test reaches their bottom-fill wait.
+# longest.
 dropped+=(winhv_small_state fme_abort_small fme_small fme_small_2 fme_small_stall fme_bi_small
   sad_directed_small sad_random_small sad_random_small_2 formal_units formal_units_state
   top_measure_throughput top_refine_throughput)
@@ -57,6 +57,45 @@ dropped+=(top_reference_reads_wide_large)
 dropped+=(tile2_measure_refine_large top_tile_predictors_large top_tile_rows68_large
   top_tile_wide_large top_tile_reject_large top_tile_errors_large top_tile_ring_wait_large
   top_tile_wide top_tile_ring_wait)
+
+# Unit models that the top-level tests and the other unit models cover: the window and ring
+# testbenches and the window read testbenches of the three configurations, the H/V unit in the
+# tile build, the large build's output unit without its checkers and its sequencer. Their builds
+# took 1,535 s of CPU time and their tests 204 s.
+dropped+=(hv_tile_build out_tile_large seq_tile_large winread_large winread_large_state
+  winread_small winread_small_state winread_tile_large winread_tile_small winread_tile_build
+  winhv_small winhv_tile_large winhv_tile_small winhv_tile_build)
+
+# Unit tests whose points the other tests of their own model also hit
+dropped+=(fme_abort_large fme_large fme_large_2 fme_large_stall hv_large_state hv_small_state
+  hv_tile_large hv_tile_small mvp_large mvp_small mvp_tile_large mvp_tile_small out_reset_small
+  out_small out_tile_small rd_limit_large rd_limit_small rd_mixed_large rd_mixed_small
+  rd_reset_large rd_reset_small rd_split_large rd_split_small rd_stream_large rd_stream_small
+  rd_tile_large rd_tile_small regs_large regs_small_2 seq_small_2 seq_tile_small tile2_unit
+  formal_out_large fme_bi_large)
+
+# Top-level tests that add nothing to the ones that stay. Those of the large build took 3,779 s
+# of CPU time, most of the run's test time.
+dropped+=(top_abort_then_reset top_abort_then_reset_large top_apb_first_cycle
+  top_apb_first_cycle_large top_axi_4k_rows top_axi_4k_rows_large top_basic_sizes
+  top_basic_sizes_large top_bi_abort_large top_bi_backpressure_large top_bi_random_large_2
+  top_bi_read_error_large top_budget_overrun top_budget_overrun_large top_field_guard_2160
+  top_field_guard_2160_large top_field_guard_720 top_field_guard_720_large
+  top_measure_reference_reads top_measure_reference_reads_large top_narrow_backpressure
+  top_narrow_backpressure_large top_random_jobs top_random_jobs_2 top_random_jobs_2_large
+  top_random_jobs_large top_random_wide top_random_wide_large top_random_wide_large_2
+  top_read_error_window top_read_error_window_large top_refine_abort top_refine_abort_large
+  top_refine_basic_sizes top_refine_basic_sizes_large top_refine_random_jobs
+  top_refine_random_jobs_large top_refine_read_error_window top_refine_read_error_window_large
+  top_refine_slow_memory_edge top_refine_slow_memory_edge_large top_register_extras
+  top_register_extras_large top_registers top_registers_large top_reject_reasons
+  top_reject_reasons_large top_reset_mid_traffic top_reset_mid_traffic_large top_slow_memory_edge
+  top_slow_memory_edge_large top_stream_backpressure top_stream_backpressure_large
+  top_table_write_busy top_table_write_busy_large top_temporal_two_frames
+  top_temporal_two_frames_large top_testsrc_content top_testsrc_content_large top_two_refs_large
+  top_width_not_multiple top_width_not_multiple_large top_cover_metric_sad_large top_tile_edges
+  top_tile_one_column top_tile_predictors top_tile_rows68 top_tile_errors
+  top_tile_partial_edges_large)
 
 # Coverage is counted in the small and large builds. The tile build differs from the large build
 # in its ring sizes alone, and the unit tile tests run the window and H/V units with its rings.
