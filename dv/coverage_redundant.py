@@ -49,9 +49,10 @@ def line_numbers(first, span):
 
 def points(data, ranges):
     """Points of one test's coverage file, and those it hit. An RTL point is named by its source
-    place without its instance, so that the same statement counts as one point in every model.
-    A line is hit when any point on it is, as in the report's info file. Cover points are named
-    by their bin, which the report sums over the build's tests."""
+    place without its instance, so that the same statement counts as one point in every model,
+    and once more with its instance, as the report counts branch points. A line is hit when any
+    point on it is, as in the report's info file. Cover points are named by their bin, which the
+    report sums over the build's tests."""
     every = set()
     hit = set()
     for text in data.read_text(errors="replace").splitlines():
@@ -66,8 +67,9 @@ def points(data, ranges):
             names = {("line", path, number) for number in line_numbers(first, fields.get("S", ""))
                      if not excluded(ranges, path, number)}
             if not excluded(ranges, path, first):
-                names.add(("point", path, first, fields.get("n", "0"), fields.get("o", ""),
-                           fields.get("page", "").split("/")[0]))
+                place = (path, first, fields.get("n", "0"), fields.get("o", ""))
+                names.add(("point",) + place + (fields.get("page", "").split("/")[0],))
+                names.add(("instance",) + place + (fields.get("h", ""),))
         else:
             continue
         every |= names
@@ -166,19 +168,21 @@ def main():
                for model, hit in model_hits.items()}
 
         # Whole models first, the costliest first, then single tests of the models left, the
-        # longest first. Each leaves only if the rest still hit every point it hits.
+        # longest first. Each leaves only if the rest still hit every point it hits. A model
+        # takes its instances along, but a test leaves only if its own model's instances keep
+        # every hit, so that the report loses no branch point of a model that stays.
         hits = collections.Counter(point for _, hit in tests.values() for point in hit)
         left_out = set()
         dropped_models = set()
-        for model in sorted(models, key=cpu, reverse=True):
+        for model in sorted(models, key=lambda model: (-cpu(model), model)):
             trial = hits.copy()
             for name in models[model]:
                 trial.subtract(tests[name][1])
-            if all(trial[point] > 0 for point in model_hits[model]):
+            if all(trial[point] > 0 for point in model_hits[model] if point[0] != "instance"):
                 hits = trial
                 dropped_models.add(model)
                 left_out.update(models[model])
-        for name in sorted(set(tests) - left_out, key=test_cpu, reverse=True):
+        for name in sorted(set(tests) - left_out, key=lambda name: (-test_cpu(name), name)):
             model = next(model for model, names in models.items() if name in names)
             if all(other in left_out for other in models[model] if other != name):
                 continue
@@ -203,9 +207,8 @@ def main():
         saved = sum(build_cpu(model) for model in dropped_models) + sum(
             test_cpu(name) for name in left_out)
         print(f"{build}: {len(dropped_models)} of {len(models)} models and {len(left_out)} of "
-              f"{len(tests)} tests add nothing, {saved:.0f} s of CPU time; the other "
-              f"{len(kept)} tests hit all {sum(1 for count in hits.values() if count > 0)} "
-              f"points that the run hit")
+              f"{len(tests)} tests add nothing, {saved:.0f} s of CPU time, and the other "
+              f"{len(kept)} tests take {sum(test_cpu(name) for name in kept):.0f} s")
         print()
         remaining += kept
 
