@@ -66,15 +66,15 @@ dropped+=(hv_tile_build out_tile_large seq_tile_large winread_large winread_larg
   winread_small winread_small_state winread_tile_large winread_tile_small winread_tile_build
   winhv_small winhv_tile_large winhv_tile_small winhv_tile_build)
 
-# Unit tests whose points the other tests of their own model also hit
-dropped+=(fme_abort_large fme_large fme_large_2 fme_large_stall hv_large_state hv_small_state
-  hv_tile_large hv_tile_small mvp_large mvp_small mvp_tile_large mvp_tile_small out_reset_small
-  out_small out_tile_small rd_limit_large rd_limit_small rd_mixed_large rd_mixed_small
-  rd_reset_large rd_reset_small rd_split_large rd_split_small rd_stream_large rd_stream_small
-  rd_tile_large rd_tile_small regs_large regs_small_2 seq_small_2 seq_tile_small tile2_unit
-  formal_out_large fme_bi_large)
+# Unit tests whose points the other tests of their own model also hit, in the same instances
+dropped+=(fme_large fme_large_2 fme_large_stall hv_large_state hv_small_state hv_tile_large
+  hv_tile_small mvp_large mvp_small mvp_tile_large mvp_tile_small out_reset_small out_small
+  out_tile_small rd_limit_large rd_limit_small rd_mixed_large rd_mixed_small rd_reset_large
+  rd_reset_small rd_split_large rd_split_small rd_stream_large rd_stream_small rd_tile_large
+  rd_tile_small regs_large regs_small_2 seq_small seq_small_2 tile2_unit formal_out_large
+  fme_bi_large)
 
-# Top-level tests that add nothing to the ones that stay. Those of the large build took 3,779 s
+# Top-level tests that add nothing to the ones that stay. Those of the large build took 3,620 s
 # of CPU time, most of the run's test time.
 dropped+=(top_abort_then_reset top_abort_then_reset_large top_apb_first_cycle
   top_apb_first_cycle_large top_axi_4k_rows top_axi_4k_rows_large top_basic_sizes
@@ -84,18 +84,17 @@ dropped+=(top_abort_then_reset top_abort_then_reset_large top_apb_first_cycle
   top_measure_reference_reads top_measure_reference_reads_large top_narrow_backpressure
   top_narrow_backpressure_large top_random_jobs top_random_jobs_2 top_random_jobs_2_large
   top_random_jobs_large top_random_wide top_random_wide_large top_random_wide_large_2
-  top_read_error_window top_read_error_window_large top_refine_abort top_refine_abort_large
-  top_refine_basic_sizes top_refine_basic_sizes_large top_refine_random_jobs
-  top_refine_random_jobs_large top_refine_read_error_window top_refine_read_error_window_large
-  top_refine_slow_memory_edge top_refine_slow_memory_edge_large top_register_extras
-  top_register_extras_large top_registers top_registers_large top_reject_reasons
-  top_reject_reasons_large top_reset_mid_traffic top_reset_mid_traffic_large top_slow_memory_edge
-  top_slow_memory_edge_large top_stream_backpressure top_stream_backpressure_large
-  top_table_write_busy top_table_write_busy_large top_temporal_two_frames
-  top_temporal_two_frames_large top_testsrc_content top_testsrc_content_large top_two_refs_large
-  top_width_not_multiple top_width_not_multiple_large top_cover_metric_sad_large top_tile_edges
-  top_tile_one_column top_tile_predictors top_tile_rows68 top_tile_errors
-  top_tile_partial_edges_large)
+  top_read_error_late top_read_error_source top_read_error_window top_read_error_window_large
+  top_refine_abort top_refine_abort_large top_refine_basic_sizes top_refine_basic_sizes_large
+  top_refine_random_jobs top_refine_random_jobs_large top_refine_read_error_window
+  top_refine_read_error_window_large top_refine_slow_memory_edge top_refine_slow_memory_edge_large
+  top_slow_memory_edge top_slow_memory_edge_large top_stream_backpressure
+  top_stream_backpressure_large top_table_write_busy top_table_write_busy_large
+  top_temporal_two_frames top_temporal_two_frames_large top_testsrc_content
+  top_testsrc_content_large top_two_refs_large top_width_not_multiple top_width_not_multiple_large
+  top_write_error top_write_error_large top_cover_read_errors top_cover_read_errors_large
+  top_cover_metric_sad top_cover_metric_sad_large top_tile_edges top_tile_edges_large
+  top_tile_one_column top_tile_predictors top_tile_rows68 top_tile_errors)
 
 # Coverage is counted in the small and large builds. The tile build differs from the large build
 # in its ring sizes alone, and the unit tile tests run the window and H/V units with its rings.
