@@ -858,21 +858,22 @@ that is not hit fails the run.
      - 99.4% (4,695 of 4,724)
      - 90%
    * - RTL branch points
-     - 96.4% (8,973 of 9,304)
-     - 97.7% (11,243 of 11,509)
+     - 96.9% (9,016 of 9,304)
+     - 98.1% (11,286 of 11,509)
      - 90%
    * - Cover points hit
      - 28 of 28
      - 37 of 37
      - all
 
-The figures are those of the current list of 45 tests. They were computed by
+The figures are those of the current list of 47 tests. They were computed by
 ``dv/coverage_redundant.py`` from the coverage files of a ``make coverage``
 run of the previous list of 162 tests, on which the report gave the same lines
 and cover points, and 96.9% (11,764 of 12,135) and 98.0% (18,407 of 18,780) of
 the branch points. The report counts a branch point once per instance, so the
 unit models that left the list took their instances' branch points out of the
-totals, although every point they hit is still hit in another model. The
+totals, although every point they hit is still hit in another model. In the
+models that stay, every branch point of every instance is hit as before. The
 lines of tme_tile2 itself are counted in the small build from the block's
 unit testbench, which places it over two stub engines (``tile2_unit_2``), and
 that test hits all 19 lines and all 4 branch points of tme_tile2. On the lines
@@ -897,8 +898,13 @@ place in the source, whatever instance hit it, so a statement of tme_hv that
 both a unit test and a top-level test reach is one point. The script then
 leaves out whole models, the costliest first, and then single tests of the
 models kept, the longest first, as long as the rest still hit every point that
-the run hit. Last, it runs the report on the tests that remain, from the run's
-own coverage files, which gives the figures that the shorter list will have.
+the run hit. A single test must also leave every branch point of its model's
+instances hit, so that the report loses no hit of a model that stays. On the
+run of the full list (see CI run time) this rule cost 172 s of CPU time
+against a choice by source place alone, which had lowered the large build's
+branch figure to 97.7%. Last, the script runs the report on the tests that
+remain, from the run's own coverage files, which gives the figures that the
+shorter list will have.
 Because the choice is made on one run, a change of the RTL can leave a new
 point to a test that is out of the list, so after such a change the tests
 left out for adding nothing should be run again and the script run on the
@@ -1069,9 +1075,9 @@ coverage tests started after 29 minutes.
 Since coverage is the last lane to finish, its list now holds only the models
 and tests that add a point. A ``make coverage`` run of the previous list (162
 tests in 27 models, ``JOBS=4``, on a machine shared with other runs) gave the
-data, from which ``dv/coverage_redundant.py`` kept 45 tests in 18 models. Nine
-unit models left, which took 1,535 s of CPU time to build, and 117 tests, of
-which the large build's top-level tests took 3,779 s. Every RTL line and cover
+data, from which ``dv/coverage_redundant.py`` kept 47 tests in 18 models. Nine
+unit models left, which took 1,535 s of CPU time to build, and 115 tests, of
+which the large build's top-level tests took 3,620 s. Every RTL line and cover
 point that the full list hit is still hit (see Coverage). The figures of the
 current list below are computed from that run's own time files.
 
@@ -1092,10 +1098,10 @@ current list below are computed from that run's own time files.
      - 9,619 s
    * - Current list, computed from that run
      - 18
-     - 45
+     - 47
      - 2,498 s
-     - 1,228 s
-     - 3,726 s
+     - 1,400 s
+     - 3,898 s
 
 Two smaller changes remove waits. The runner used to order the coverage list
 as it orders ``make test``, with the large build's top-level tests ahead of
