@@ -169,16 +169,24 @@ def main():
 
         # Whole models first, the costliest first, then single tests of the models left, the
         # longest first. Each leaves only if the rest still hit every point it hits. A model
-        # takes its instances along, but a test leaves only if its own model's instances keep
-        # every hit, so that the report loses no branch point of a model that stays.
+        # takes its own instances along, but an instance that a model of the same top level
+        # keeps, and every instance of a test's own model, must keep its hits, so that the
+        # report loses no branch point of a model that stays.
         hits = collections.Counter(point for _, hit in tests.values() for point in hit)
+        carried = collections.Counter(point for model, names in models.items()
+                                      for point in set().union(*(tests[name][0] for name in names))
+                                      if point[0] == "instance")
         left_out = set()
         dropped_models = set()
         for model in sorted(models, key=lambda model: (-cpu(model), model)):
             trial = hits.copy()
             for name in models[model]:
                 trial.subtract(tests[name][1])
-            if all(trial[point] > 0 for point in model_hits[model] if point[0] != "instance"):
+            if all(trial[point] > 0 for point in model_hits[model]
+                   if point[0] != "instance" or carried[point] > 1):
+                for point in set().union(*(tests[name][0] for name in models[model])):
+                    if point[0] == "instance":
+                        carried[point] -= 1
                 hits = trial
                 dropped_models.add(model)
                 left_out.update(models[model])
