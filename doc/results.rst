@@ -866,11 +866,11 @@ that is not hit fails the run.
      - 37 of 37
      - all
 
-The figures are those of the current list of 47 tests. They were computed by
-``dv/coverage_redundant.py`` from the coverage files of a ``make coverage``
-run of the previous list of 162 tests, on which the report gave the same lines
-and cover points, and 96.9% (11,764 of 12,135) and 98.0% (18,407 of 18,780) of
-the branch points. The report counts a branch point once per instance, so the
+The figures are those of a ``make coverage`` run of the current list of 47
+tests, and ``dv/coverage_redundant.py`` had computed the same figures before
+from the coverage files of a run of the previous list of 162 tests. That run
+hit the same lines and cover points, and 96.9% (11,764 of 12,135) and 98.0%
+(18,407 of 18,780) of the branch points. The report counts a branch point once per instance, so the
 unit models that left the list took their instances' branch points out of the
 totals, although every point they hit is still hit in another model. In the
 models that stay, every branch point of every instance is hit as before. The
@@ -1079,7 +1079,8 @@ data, from which ``dv/coverage_redundant.py`` kept 47 tests in 18 models. Nine
 unit models left, which took 1,535 s of CPU time to build, and 115 tests, of
 which the large build's top-level tests took 3,620 s. Every RTL line and cover
 point that the full list hit is still hit (see Coverage). The figures of the
-current list below are computed from that run's own time files.
+current list were first computed from that run's own time files, and a
+``make coverage`` run of the current list then measured them.
 
 .. list-table:: Coverage lists (``make coverage``)
    :header-rows: 1
@@ -1102,6 +1103,17 @@ current list below are computed from that run's own time files.
      - 2,498 s
      - 1,400 s
      - 3,898 s
+   * - Current list, measured
+     - 18
+     - 47
+     - 2,280 s
+     - 1,147 s
+     - 3,437 s
+
+The measured total is that of the whole target, the report included. The run
+of the current list took 913 s of wall time with ``JOBS=4``, on the same
+shared machine under a lighter load than the first run. ``.ci/run`` has not
+been timed with the new list.
 
 Two smaller changes remove waits. The runner used to order the coverage list
 as it orders ``make test``, with the large build's top-level tests ahead of
