@@ -17,14 +17,13 @@ add_pdn_connect -grid core -layers {M1 M2}
 add_pdn_connect -grid core -layers {M2 M5}
 add_pdn_connect -grid core -layers {M5 M6}
 
-# A block routes up to M7 and ends its grid in M7 straps, its pins. The unit above it reaches them
-# from straps on M8, which run over the blocks and down to its own M6 straps elsewhere.
-if {$hard_block} {
-  add_pdn_stripe -grid core -layer M7 -width 0.288 -spacing 0.096 -pitch 10.8 -offset 1.0
-  add_pdn_connect -grid core -layers {M6 M7}
-} elseif {$hard_blocks ne ""} {
+# A block routes up to M7 and ends its grid in M7 straps, its pins. The unit above it has M7 straps
+# of its own between the blocks and M8 straps across them, which meet the blocks' M7 straps.
+add_pdn_stripe -grid core -layer M7 -width 0.288 -spacing 0.096 -pitch 10.8 -offset 1.0
+add_pdn_connect -grid core -layers {M6 M7}
+if {!$hard_block && $hard_blocks ne ""} {
   add_pdn_stripe -grid core -layer M8 -width 0.32 -spacing 0.16 -pitch 10.8 -offset 1.0
-  add_pdn_connect -grid core -layers {M6 M8}
+  add_pdn_connect -grid core -layers {M7 M8}
 
   define_pdn_grid -name blocks -voltage_domains CORE -macro -cells $hard_blocks -halo {2 2 2 2}
   add_pdn_connect -grid blocks -layers {M7 M8}
