@@ -110,13 +110,15 @@ endif
 
 # tme_fme: the patch RAMs, the interpolator and the SATD are hardened blocks, laid out first. The
 # three patch RAMs stand along the bottom of the die, the interpolator over the middle one with a
-# channel of 80 um between for the half select and the loader, and the SATD east of it. The table
-# and result RAMs stand in one column pair west of the interpolator. The die leaves the top's
-# cells about four times their area.
+# channel of 120 um between for the half select and the loader, and the SATD east of it. The
+# table and result RAMs stand in one column pair west of the interpolator. Each patch RAM has
+# about 1,300 pins on each of its sides, so the RAMs stand about 60 um apart. Global routing still
+# fails here (126,733 tracks over), because every write data bit has its pin at the same place on
+# all three RAMs and its wire runs across the row of RAMs on M8.
 ifeq ($(UNIT),tme_fme)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 600.48 540
-export CORE_AREA = 2.16 2.16 598.32 537.84
+export DIE_AREA = 0 0 699.84 583.2
+export CORE_AREA = 2.16 2.16 697.68 581.04
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 4

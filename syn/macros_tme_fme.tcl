@@ -42,8 +42,9 @@ foreach inst $patch_rams index {0 1 2} {
 # Interpolator and SATD above them
 # The channel between holds the half select of the read and the loader, which write and read
 # every RAM. The interpolator stands over the middle RAM and the SATD east of it.
+set channel 120
 lassign [macro_size $interp] interp_width interp_height
-set upper_y [expr {$core_ly + 4 + $ram_height + 80}]
+set upper_y [expr {$core_ly + 4 + $ram_height + $channel}]
 set interp_x [expr {($core_lx + $core_ux - $interp_width) / 2}]
 place_block $interp $interp_x $upper_y
 place_block $satd [expr {$interp_x + $interp_width + $block_gap + 10}] [expr {$upper_y + 20}]
