@@ -345,9 +345,12 @@ missed the clock by about 640 ps.
 
 A unit can also be synthesized alone, with half the period on every port
 (``SYNTH_TOP``, and ``SYNTH_PARAMS=Cfg=tme_pkg::TmeCfgLarge`` for a unit of
-the large build). tme_seq and tme_out have no path from an input port straight
-to an output port. In tme_fme the only such path left runs from ``abort_i`` to
-``tok_ready_o``, under the abort's split of the period in the SDC.
+the large build). Such a run writes into a folder of its own below the
+build's. tme_seq and tme_out have no path from an input port straight to an
+output port. In tme_fme the only such path left runs from ``abort_i`` to
+``tok_ready_o``, under the abort's split of the period in the SDC. The blocks
+of tme_fme are synthesized with ``DESIGN_NAME`` set to their own names, which
+selects the split of the patch read (see Port budgets below).
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -360,10 +363,23 @@ to an output port. In tme_fme the only such path left runs from ``abort_i`` to
      - (not run alone)
      - +4.7
      - ``make synth-large SYNTH_TOP=tme_win``
-   * - tme_fme (``DESIGN_NAME=tme_fme`` selects its port budgets)
-     - +208.4
+   * - tme_fme around its hardened blocks, which stay black boxes
+       (``DESIGN_NAME=tme_fme`` selects its port budgets)
+     - +276.1 (99,364 cells)
      - (not run alone)
      - ``make synth-small SYNTH_TOP=tme_fme``
+   * - tme_fme_patch_ram, one patch RAM of the small build
+     - +473.2 (2,787 cells, 20 macros)
+     - (not a block)
+     - ``make synth-small SYNTH_TOP=tme_fme_patch_ram``
+   * - tme_fme_interp
+     - +139.0 (148,986 cells)
+     - (not a block)
+     - ``make synth-small SYNTH_TOP=tme_fme_interp``
+   * - tme_fme_satd
+     - +185.5 (35,990 cells)
+     - (not a block)
+     - ``make synth-small SYNTH_TOP=tme_fme_satd``
    * - tme_fme_slot, one refinement slot, at the SATD row register
      - +443.7
      - +430.6 (the slot's worst, +287.5, is in the interpolator)
@@ -409,7 +425,8 @@ Port budgets
 
 Every unit port takes half the period on each side, so two units that meet at
 a port never assume more than one period between them. Three boundaries split
-the period differently, each with its reason in the SDC:
+the period differently, and one path is split in three, each with its reason
+in the SDC:
 
 .. list-table::
    :header-rows: 1
@@ -432,6 +449,13 @@ the period differently, each with its reason in the SDC:
      - 20%
      - tme_win selects, shifts and pads a RAM read on its way to the port,
        while tme_fme lands every sample straight in a register.
+   * - Patch read, tme_fme_patch_ram through the half select of
+       tme_fme_patches to tme_fme_interp (``patch_i``, ``frac_x_i``)
+     - 30%, and 10% for the select and the wires in tme_fme
+     - 60%
+     - The RAM block sends its macros' outputs straight to its port, but
+       through its own clock tree (320 ps at WC). The first four taps of the
+       horizontal pass missed half the period by 90 ps in synthesis.
 
 The minimum input delay of a unit counts from the clock's arrival at one of its
 own flops plus a fast clock-to-Q (32 ps). In the whole block the neighbour
@@ -530,15 +554,190 @@ equal to the current RTL.
      - 30.8 / 4.2
      - 0 / 0
      - yes
-   * - tme_fme (unit alone, routes up to M9)
-     - 969,834
-     - 5
-     - 179.9 / 398.0
-     - 61.3 / 12.4
-     - 0 / 0
-     - no answer in 3,000 s
+   * - tme_fme around its hardened blocks (below)
+     - not routed
+     - global routing fails
+     - not routed
+     - not routed
+     - not routed
+     - no routed netlist
 
 All units but tme_bi are of the small build.
+
+tme_fme and its hardened blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The small build's tme_fme is laid out around three hardened blocks, each of
+which is synthesized, laid out and proved alone first. Every layout of the
+unit as a whole (about 970,000 instances with 73 macros) left router
+violations, the latest 5 minimum-step faults on M8, and its equivalence proof
+gave no answer in 3,000 s, so the whole-unit layout is no longer made.
+
+.. list-table:: Blocks of tme_fme in the small build
+   :header-rows: 1
+
+   * - Block
+     - Placed
+     - Holds
+     - Macros
+     - Cells after synthesis
+   * - ``tme_fme_patch_ram``
+     - 3 times, one layout for all
+     - One RAM of the slot's patch buffer, its pieces' enable and address
+       registers and the half select of its write data
+     - 20
+     - 2,787
+   * - ``tme_fme_interp``
+     - once
+     - The interpolator
+     - 0
+     - 148,986
+   * - ``tme_fme_satd``
+     - once
+     - The SAD and SATD of a region
+     - 0
+     - 35,990
+   * - tme_fme itself
+     - (top)
+     - The table and result RAMs, the loader, issue, tracker and result
+       logic, the half select of the patch read and the slot's delay lines
+     - 13
+     - 99,364
+
+The cut follows the slot. Its patch buffer of 60 macros is too large for one
+block, but its three RAMs are equal, so one layout of a RAM serves all three.
+The interpolator and the SATD are hardened apart rather than wrapped in one
+block. Each is well within the size of a block alone, the prediction that
+passes between them leaves a register of the interpolator, so half the
+period on each side is ample, and the interpolator's RTL changes more often,
+which then leaves the SATD's layout and proof standing.
+
+The blocks come first, in any order, and tme_fme last::
+
+   for block in tme_fme_patch_ram tme_fme_interp tme_fme_satd; do
+     DESIGN_NAME=$block make synth-small SYNTH_TOP=$block
+     make pnr UNIT=$block BUILD=small
+     make equiv UNIT=$block BUILD=small
+   done
+   DESIGN_NAME=tme_fme make synth-small SYNTH_TOP=tme_fme
+   make pnr UNIT=tme_fme BUILD=small
+   make equiv UNIT=tme_fme BUILD=small
+
+The Makefile lists the blocks of tme_fme (``HARD_BLOCKS_small_tme_fme``).
+Synthesis of tme_fme keeps them as black boxes, and its equivalence proof
+keeps them as black boxes on both sides, as it does the macros. A block's
+``make pnr`` also runs the flow's ``generate_abstract`` target, which writes
+its abstract LEF and a Liberty timing model for each corner
+(``NAME_WC.lib``, ``NAME_BC.lib``). tme_fme's layout reads these through
+``ADDITIONAL_LEFS``, ``WC_LIB_FILES``, ``BC_LIB_FILES`` and ``ADDITIONAL_GDS``
+in ``syn/config.mk`` and stops at once if one is missing. The flow's own
+``BLOCKS`` setting is not used, because it expects typical, fast and slow
+models where our corners are WC and BC. A change to a block's RTL therefore
+means its own three steps and then the layout and proof of tme_fme again.
+
+The layout finds a block's abstract by the name of its module in the
+netlist, and the flow reads no parameters on an instance. The RTL therefore
+gives the small build's blocks no parameters, so they take their defaults,
+which are the small build's values. The large and tile builds pass their own.
+
+A block's power grid ends in straps on M7, which are its power pins.
+tme_fme has M7 straps of its own between the blocks and M8 straps across the
+whole die, which meet the blocks' M7 straps (``syn/pdn_hier.tcl``). M8 straps
+must cross a vertical layer to connect, so they are tied to M7 and not
+straight to the M6 straps, which run the same way. The blocks route up to
+M7 and tme_fme up to M9, so the wires between the far sides of two blocks
+can cross them on M8 and M9.
+
+.. list-table:: Layouts of tme_fme and its blocks (``make pnr``, ``make equiv``)
+   :header-rows: 1
+
+   * - Layout
+     - Instances
+     - Router DRC
+     - Setup slack WC / BC, ps
+     - Hold slack WC / BC, ps
+     - Slew / cap violations
+     - Routed netlist equal to RTL
+     - Layout time, peak memory
+   * - ``tme_fme_patch_ram``
+     - 71,891
+     - 0
+     - 70.4 / 373.2
+     - 27.3 / 3.4
+     - 0 / 0
+     - yes, in 7 s (0.14 GB)
+     - 8 minutes, 0.7 GB, ``PNR_JOBS=2``
+   * - ``tme_fme_interp``
+     - 384,397
+     - 0
+     - 479.2 / 921.3
+     - 42.0 / 5.7
+     - 0 / 0
+     - yes, in 1,133 s (5.1 GB)
+     - 23 minutes, 2.7 GB, ``PNR_JOBS=4``
+   * - ``tme_fme_satd``
+     - 87,052
+     - 0
+     - 294.3 / 808.5
+     - 62.9 / 4.4
+     - 0 / 0
+     - yes, in 152 s (0.7 GB)
+     - 10 minutes, 0.7 GB, ``PNR_JOBS=2``
+   * - tme_fme around the blocks
+     - not routed
+     - global routing fails
+     - not routed
+     - not routed
+     - not routed
+     - no routed netlist
+     - 15 minutes to the failed global route, 2.5 GB, ``PNR_JOBS=4``
+
+Instances count the fill and tap cells. A block's figures are those of its
+layout alone, where its ports take the budgets of the SDC. The times are wall
+times on a machine shared with other layouts and syntheses, and a block's
+layout time includes its abstract, whose timing models took 361 s and 388 s
+for the interpolator.
+
+Every block is laid out clean and proved equal to its RTL, but tme_fme itself
+does not route yet. Global routing stops with congestion (GRT-0116) after its
+30 extra passes:
+
+.. list-table:: Global routing of tme_fme (``make pnr UNIT=tme_fme BUILD=small``)
+   :header-rows: 1
+
+   * - Floorplan
+     - Tracks over at the end
+     - Crowding
+   * - Die 600.5 um x 540 um, 26 um between the patch RAMs, a channel of
+       80 um below the interpolator
+     - 234,523
+     - 14% of the die over 100%, up to 268% at the foot of a gap between
+       two patch RAMs
+   * - Die 699.8 um x 583.2 um, about 60 um between the patch RAMs, a
+       channel of 120 um (in ``syn/config.mk`` now)
+     - 126,733
+     - 6% of the die over 100%, up to 243% over the middle patch RAM near
+       its lower edge, mostly on M8
+
+Placement and the clock tree run through. The tree reaches the sinks 115 ps
+to 543 ps after the edge at WC, because it waits for the blocks' own trees,
+and hold repair adds 36,848 buffers after it and 11,507 more for 7,680
+endpoints in ``syn/repair_hold.tcl``.
+
+The crowding comes from the blocks' pins. Each block's pins were placed by
+its own layout, to suit the cells inside it, and each patch RAM has about
+1,300 pins on each of its west, north and east edges. A bit of the write data
+has its pin at the same place on all three RAMs, so its wire runs along the
+row of RAMs, over them on M8 and M9 or under them, and the loader's 2,560
+such wires do not fit there. The next step is to place the blocks' pins from
+tme_fme's floorplan (the write data and read data of a patch RAM on the edge
+that faces the loader, and the patch inputs of the interpolator on the edge
+that faces the RAMs) and lay out the blocks again, or to stand the patch RAMs
+in a column, so that the wires of equal pins run beside it. Neither has been
+run to the end.
+
+``make equiv UNIT=tme_fme BUILD=small`` needs the routed netlist, so tme_fme
+is not yet proved equal to its RTL with the blocks as black boxes.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -546,10 +745,12 @@ Macro placement
 The RAM macros have all their signal pins on one side, on M4. Where the
 flow's macro placer sets two macros side by side, the pins of one face the
 back or the pins of the other about 1 um to 5 um away, and the router cannot
-fit their wires. tme_rd, tme_win, tme_mvp and tme_fme therefore have a macro
-placement of their own (``syn/macros_UNIT.tcl``), with their settings in
-their blocks of ``syn/config.mk``. In every one the macros stand in columns
-with their pin sides facing the cells.
+fit their wires. tme_rd, tme_win, tme_mvp, tme_fme and the patch RAM block of
+tme_fme therefore have a macro placement of their own
+(``syn/macros_UNIT.tcl``), with their settings in their blocks of
+``syn/config.mk``. In every one the macros stand in columns with their pin
+sides facing the cells. tme_fme places its hardened blocks in the same
+script.
 
 .. list-table::
    :header-rows: 1
@@ -574,23 +775,33 @@ with their pin sides facing the cells.
        of the results with a line buffer macro in its middle, the left one
        mirrored, rows stopping 8 um short
      - die 205.2 um square, cells filling 38% of the core
+   * - tme_fme_patch_ram
+     - 20 RAMs (8.36 um x 33.6 um) in three pieces of six or seven
+     - Three pairs of columns spread evenly across the core, one pair for each
+       piece, so that a piece's enable and address registers sit beside
+       their own macros. The two columns of a pair stand back to back, the
+       east one mirrored, with rows 4 um clear of the macros.
+     - die 172.8 um x 159.84 um
    * - tme_fme
-     - 60 patch RAMs and 13 table and result RAMs (8.36 um x 33.6 um)
-     - Four pairs of columns spread evenly across the core, one pair for each
-       patch RAM and the fourth for the table and results. The two columns of
-       a pair stand back to back, the east one mirrored, with a channel of
-       cells at least 40 um wide in front of every pin side and rows 4 um
-       clear of the macros.
-     - core 418.6 um square at 35% utilization
+     - 3 patch RAM blocks, the interpolator block (212.9 um square), the SATD
+       block (104.4 um square) and 13 table and result RAMs
+     - The patch RAM blocks stand in a row along the bottom, 4 um above the
+       core's edge, with about 26 um between them. The interpolator stands
+       80 um above the middle one and the SATD 30 um east of it. The table
+       and result RAMs form one column pair, as in tme_fme_patch_ram, west of
+       the interpolator. Rows keep 4 um clear of every block and macro.
+     - die 600.48 um x 540 um
 
 Where macros are stacked in a column they keep a gap, 0.48 um in tme_win and
-0.96 um in tme_fme. A macro's lowest pin is only 0.048 um above its edge, and
-its wire comes too close to the macro below when they abut. tme_win, tme_mvp
-and tme_fme put their pins on the top and bottom edges only, because the
-macros cover the sides. In tme_fme the unmirrored columns are moved by 8 nm,
-so that their pins lie between M5 tracks as the mirrored columns' pins do. A
-pin on a track gets a via whose M4 pad comes too close to the macro's own M4
-blockage 76 nm away.
+0.96 um in the column pairs of tme_fme and its patch RAM. A macro's lowest pin
+is only 0.048 um above its edge, and its wire comes too close to the macro
+below when they abut. tme_win and tme_mvp put their pins on the top and bottom
+edges only, because the macros cover the sides. tme_fme and its patch RAM
+block keep their pins off the bottom edge, because the patch RAM blocks stand
+along the bottom of tme_fme. In a column pair the unmirrored column is moved
+by 8 nm, so that its pins lie between M5 tracks as the mirrored column's pins
+do. A pin on a track gets a via whose M4 pad comes too close to the macro's
+own M4 blockage 76 nm away.
 
 For tme_win a squarer die (229.0 um x 395.3 um) with the ring RAMs in four
 columns shortens the clock tree by only about 40 ps, because most of its delay
@@ -659,95 +870,6 @@ routing. Its worst hold path at WC is still an input from ``rd_beat_i``, with
 0.6 ps to spare. ``make equiv UNIT=tme_win BUILD=small`` proves the routed
 netlist equal to the RTL in 73 seconds (59 s of CPU time, 0.5 GB) on a busy
 machine.
-
-tme_fme (``make pnr UNIT=tme_fme BUILD=small PNR_JOBS=4``, about 55 minutes
-and 6.3 GB) is laid out from the netlist of the unit alone, which
-``make synth-small SYNTH_TOP=tme_fme`` with ``DESIGN_NAME=tme_fme`` builds with
-219.1 ps of slack. Its layout meets setup and hold at both corners and the
-slew and capacitance limits, and every net is routed. The router still
-leaves 5 DRC violations (minimum step on M8), so the layout is not clean.
-
-The slew violations of earlier layouts came from routing congestion, not from
-long placed wires. Every east-west wire crosses the four macro column pairs,
-and with routes up to M7 only M6 runs that way above the macros. Global
-routing started with 288,579 tracks of overflow and ended with 6,876, and the
-detailed router then took nets whose pins lie 23 um to 40 um apart around
-detours of 280 um to 570 um, driven by small gates (read-mux AO32 cells,
-filter adders and the loader's patch registers among them). That left 2,029
-maximum-slew violations, and design-rule repair after global routing already
-left 191 drivers over the limit. With routes up to M9 (``MAX_ROUTING_LAYER``
-in ``syn/config.mk``) the first overflow falls to 112,553 to 137,318 tracks,
-the repair after global routing finds 15 slew violations instead of 3,510,
-and the clock skew falls from 404 ps to 218 ps.
-
-.. list-table:: tme_fme layouts with routes up to M9 (``make pnr UNIT=tme_fme BUILD=small``)
-   :header-rows: 1
-
-   * - Netlist, RTL and repair
-     - Router DRC
-     - Setup WC / BC, ps
-     - Hold WC / BC, ps
-     - Slew / cap
-   * - Unit alone, current RTL, repaired after routing
-     - 5 (minimum step on M8)
-     - 179.9 / 398.0
-     - 61.3 / 12.4
-     - 0 / 0
-   * - Unit alone, current RTL, no repair after routing
-     - 5 (minimum step on M8)
-     - 179.9 / 398.0
-     - 44.8 / -9.0
-     - 17 / 0
-   * - Whole block, RTL before the tile split
-     - 10 (minimum step on M8)
-     - 37.2 / 417.4
-     - -18.1 / -19.2
-     - 23 / 0
-   * - Unit alone, RTL before the tile split
-     - 3
-     - -17.0 / 287.9
-     - 31.5 / -6.5
-     - 72 / 0
-
-Every layout in this table aims its hold and setup repairs 30 ps past zero
-before routing. The detailed routes still took up to 50 ps of hold back, at
-the patch RAMs' enable and address pins (macro hold time 50 ps) and on the
-inputs from ``ref_rd_data_i`` to the loader's patch registers, whose clock
-arrives up to 329 ps after the edge. The hold repair after the clock tree
-stops at its buffer budget (67,802 buffers) with 12.7 ps of its 30 ps aim
-reached, and the repair after global routing adds 9,479 more. Without a repair after
-routing, the current RTL misses hold by 9.0 ps at BC, from a patch RAM's read
-address register to the address pins of its macro, and 17 drivers exceed
-their slew limit.
-
-So tme_fme's routed design is repaired once more (``POST_DETAIL_ROUTE_TCL`` in
-its block of ``syn/config.mk``, see Layout in Team tools). The wires are
-extracted, slew, capacitance, hold and setup are repaired with 5 ps of margin,
-and the touched nets are routed again. One round was enough: 24 buffers and
-51 resized cells for 58 drivers near their slew limit, then 256 hold buffers
-and 316 resized cells for 12 hold endpoints. This adds about 5 minutes. The
-worst setup path still runs from the loader's done bits to ``ref_next_y_o``,
-and the worst hold path is now an interpolator register's loop through its
-enable. The repaired layout was continued from the global routes of the one
-without repair, with the same netlist and settings up to that point, and its
-detailed routing ended with the same 5 violations before the repair.
-
-The 5 DRC violations are minimum-step faults on M8 in two signal nets, and
-they lie in the same places with and without the repair. The router's own
-mending of its markers after the repair leaves them, and so did a trial that
-routed both nets again from scratch on a copy of the layout.
-
-Register copies of the interpolator's start select and of the patch read
-select were tried on the way, because an earlier trace had pointed at them.
-They changed nothing in the congestion and cost the large build 31 ps at an
-unrelated filter register (``make synth-large`` -12.8 ps), so they are not in
-the RTL. ``make equiv`` on a whole-block netlist of tme_fme (the trial with
-register copies) gave no answer in 2,400 s (exit 2), so its proof takes the
-unit-alone netlist with the stages of its synthesis, as tme_mvp's does.
-``make equiv UNIT=tme_fme BUILD=small`` with ``EQUIV_STAGES`` set to those
-stages ran on the routed netlists of both current layouts. Each ran out of its
-3,000 s budget with no answer (exit 2, 7.4 GB and 8.8 GB on one thread), so
-no routed netlist of tme_fme is yet proved equal to the RTL.
 
 Gate-level tests
 ----------------

@@ -642,8 +642,9 @@ and row 69 of RAM 0. An entry then takes one row in each of two RAMs, every
 macro is full, and a slot needs 60 register-file macros instead of 80. The
 large build keeps 48 entries in 50 macros of 64 rows, because reading 3,200
 bits in one cycle takes 50 macros of 64 bits whatever their depth.
-``tme_fme_patches`` picks the shape with the smaller macro area. It then cuts
-every RAM by macro columns into pieces of at most seven macros, three pieces of
+``tme_fme_patches`` picks the shape with the smaller macro area and decodes
+each read and write into its RAMs. Each RAM is a ``tme_fme_patch_ram``, which
+cuts it by macro columns into pieces of at most seven macros, three pieces of
 six or seven per RAM in the small build and eight in the large one. The issue
 and the loader present each patch read and write a cycle ahead, and every piece
 registers its own copy of the enables and addresses, because one net to all 20
