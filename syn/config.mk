@@ -109,12 +109,12 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # tme_fme: the patch RAMs, the interpolator and the SATD are hardened blocks, laid out first. The
-# three patch RAMs stand along the bottom of the die, the interpolator over the middle one with a
-# channel of 120 um between for the half select and the loader, and the SATD east of it. The
-# table and result RAMs stand in one column pair west of the interpolator. Each patch RAM has
-# about 1,300 pins on each of its sides, so the RAMs stand about 60 um apart. Global routing still
-# fails here (126,733 tracks over), because every write data bit has its pin at the same place on
-# all three RAMs and its wire runs across the row of RAMs on M8.
+# three patch RAMs stand in a column on the west, the interpolator east of them with a channel of
+# 120 um between for the half select and the loader, the SATD east of the interpolator and the
+# table and result RAMs in one column pair above the SATD. Pins keep off the west edge, which the
+# RAMs' own pins face. With the RAMs in a row along the bottom, global routing ended 126,733
+# tracks over on this die and 234,523 on one of 600 um x 540 um, because the wires of equal
+# write data pins ran across the row.
 ifeq ($(UNIT),tme_fme)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 699.84 583.2
@@ -122,7 +122,7 @@ export CORE_AREA = 2.16 2.16 697.68 581.04
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_fme.tcl
 export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 4
-export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude bottom:*
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:*
 # The blocks take M1 to M7, so wires between their far sides cross them on M8 and M9
 export MAX_ROUTING_LAYER = M9
 # Repair aims 30 ps past zero for hold and setup, and once more on the routed design with 5 ps,
@@ -138,8 +138,8 @@ endif
 # tme_fme_patch_ram: the 20 macros of a patch RAM come in three pieces of six or seven, and each
 # piece fills one column pair, four macros tall, so that its enable and address registers sit
 # beside their own macros. The die leaves channels of about 20 um at the edges and 38 um between
-# the pairs. tme_fme places the blocks along the bottom of its die, so their pins keep off the
-# bottom edge.
+# the pairs. The pins keep off the bottom edge, so that in the column of RAMs of tme_fme the gap
+# above a RAM serves its own top pins alone.
 ifeq ($(UNIT),tme_fme_patch_ram)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 172.8 159.84

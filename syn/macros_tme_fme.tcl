@@ -6,9 +6,6 @@ source [file join [file dirname [info script]] macros.tcl]
 set block_x_grid 1.728
 set block_y_grid 8.64
 
-# Space left around a block for the wires to its pins
-set block_gap 20
-
 proc place_block {inst x y} {
   place_macro -macro_name [$inst getName] -orientation R0 -exact \
     -location [list [snap $x $::block_x_grid] [snap $y $::block_y_grid]]
@@ -30,26 +27,28 @@ if {[llength $patch_rams] != 3 || [llength $interp] != 1 || [llength $satd] != 1
   error "macros_tme_fme: expected three patch RAMs, one interpolator and one SATD"
 }
 
-# Patch RAMs along the bottom
-# Their pins keep off the bottom edge, and the gaps between them carry the wires of their sides
+# Patch RAMs in a column on the west
+# Every bit of the write data has its pin at the same place on all three RAMs, so the wires of
+# equal pins run beside the column. In a row they ran across the RAMs, where only M8 and M9 are
+# free, and global routing failed.
 lassign [macro_size [lindex $patch_rams 0]] ram_width ram_height
-set ram_pitch [expr {($core_ux - $core_lx) / 3}]
+set ram_x [expr {$core_lx + 30}]
 foreach inst $patch_rams index {0 1 2} {
-  place_block $inst [expr {$core_lx + ($index + 0.5) * $ram_pitch - $ram_width / 2}] \
-    [expr {$core_ly + 4}]
+  place_block $inst $ram_x [expr {$core_ly + 8 + $index * ($ram_height + 25)}]
 }
 
-# Interpolator and SATD above them
+# Interpolator and SATD east of them
 # The channel between holds the half select of the read and the loader, which write and read
-# every RAM. The interpolator stands over the middle RAM and the SATD east of it.
+# every RAM.
 set channel 120
 lassign [macro_size $interp] interp_width interp_height
-set upper_y [expr {$core_ly + 4 + $ram_height + $channel}]
-set interp_x [expr {($core_lx + $core_ux - $interp_width) / 2}]
-place_block $interp $interp_x $upper_y
-place_block $satd [expr {$interp_x + $interp_width + $block_gap + 10}] [expr {$upper_y + 20}]
+set interp_x [expr {$ram_x + $ram_width + $channel}]
+set interp_y [expr {($core_ly + $core_uy - $interp_height) / 2 - 60}]
+place_block $interp $interp_x $interp_y
+set satd_x [expr {$interp_x + $interp_width + 30}]
+place_block $satd $satd_x [expr {$interp_y + 20}]
 
-# Table and result RAMs in one column pair west of the interpolator
+# Table and result RAMs in one column pair above the SATD
 set names {}
 foreach inst [find_macros] {
   set name [$inst getName]
@@ -60,6 +59,6 @@ foreach inst [find_macros] {
 if {[llength $names] + 5 != [llength [find_macros]]} {
   error "macros_tme_fme: [llength $names] table and result RAMs of [llength [find_macros]] macros"
 }
-place_pairs [list $names] [list $core_lx $upper_y [expr {$interp_x - $block_gap}] $core_uy]
+place_pairs [list $names] [list $satd_x [expr {$interp_y + 150}] $core_ux $core_uy]
 
 report_macros
