@@ -555,11 +555,11 @@ equal to the current RTL.
      - 0 / 0
      - yes
    * - tme_fme around its hardened blocks (below)
-     - not routed
-     - global routing fails
-     - not routed
-     - not routed
-     - not routed
+     - not finished
+     - detailed routing not finished
+     - not finished
+     - not finished
+     - not finished
      - no routed netlist
 
 All units but tme_bi are of the small build.
@@ -684,13 +684,14 @@ can cross them on M8 and M9.
      - yes, in 152 s (0.7 GB)
      - 10 minutes, 0.7 GB, ``PNR_JOBS=2``
    * - tme_fme around the blocks
-     - not routed
-     - global routing fails
-     - not routed
-     - not routed
-     - not routed
+     - not finished
+     - detailed routing not finished
+     - not finished
+     - not finished
+     - not finished
      - no routed netlist
-     - 15 minutes to the failed global route, 2.5 GB, ``PNR_JOBS=4``
+     - 15 minutes to the failed global route of a row floorplan, 2.5 GB,
+       ``PNR_JOBS=4``, and 15 minutes to detailed routing in the column
 
 Instances count the fill and tap cells. A block's figures are those of its
 layout alone, where its ports take the budgets of the SDC. The times are wall
@@ -699,8 +700,9 @@ layout time includes its abstract, whose timing models took 361 s and 388 s
 for the interpolator.
 
 Every block is laid out clean and proved equal to its RTL, but tme_fme itself
-does not route yet. Global routing stops with congestion (GRT-0116) after its
-30 extra passes:
+is not laid out yet. With the patch RAMs in a row along the bottom, global
+routing stopped with congestion (GRT-0116) after its 30 extra passes, on two
+dies:
 
 .. list-table:: Global routing of tme_fme (``make pnr UNIT=tme_fme BUILD=small``)
    :header-rows: 1
@@ -708,33 +710,37 @@ does not route yet. Global routing stops with congestion (GRT-0116) after its
    * - Floorplan
      - Tracks over at the end
      - Crowding
-   * - Die 600.5 um x 540 um, 26 um between the patch RAMs, a channel of
+   * - Die 600.5 um x 540 um, patch RAMs in a row 26 um apart, a channel of
        80 um below the interpolator
-     - 234,523
+     - 234,523 (fails)
      - 14% of the die over 100%, up to 268% at the foot of a gap between
        two patch RAMs
-   * - Die 699.8 um x 583.2 um, about 60 um between the patch RAMs, a
-       channel of 120 um (in ``syn/config.mk`` now)
-     - 126,733
+   * - Die 699.8 um x 583.2 um, patch RAMs in a row about 60 um apart, a
+       channel of 120 um
+     - 126,733 (fails)
      - 6% of the die over 100%, up to 243% over the middle patch RAM near
        its lower edge, mostly on M8
+   * - The same die, patch RAMs in a column on the west 25 um apart, a
+       channel of 120 um to the interpolator (in ``syn/config.mk`` now)
+     - 776
+     - 0.7% of the die over 100%, up to 113%
 
-Placement and the clock tree run through. The tree reaches the sinks 115 ps
-to 543 ps after the edge at WC, because it waits for the blocks' own trees,
-and hold repair adds 36,848 buffers after it and 11,507 more for 7,680
-endpoints in ``syn/repair_hold.tcl``.
+The crowding came from the blocks' pins. Each block's pins were placed by its
+own layout, to suit the cells inside it, and each patch RAM has about 1,300
+pins on each of its west, north and east edges. A bit of the write data has
+its pin at the same place on all three RAMs, so in a row its wire runs along
+the RAMs, over them on M8 and M9 or under them, and the loader's 2,560 such
+wires did not fit there. In a column these wires run beside the RAMs. The
+detailed routing of the column floorplan, its timing and its proof are not
+finished at this revision. Should they fail, the next step is to place the
+blocks' pins from tme_fme's floorplan (the write and read data of a patch RAM
+on the edge that faces the loader, and the patch inputs of the interpolator
+on the edge that faces the RAMs) and lay out the blocks again.
 
-The crowding comes from the blocks' pins. Each block's pins were placed by
-its own layout, to suit the cells inside it, and each patch RAM has about
-1,300 pins on each of its west, north and east edges. A bit of the write data
-has its pin at the same place on all three RAMs, so its wire runs along the
-row of RAMs, over them on M8 and M9 or under them, and the loader's 2,560
-such wires do not fit there. The next step is to place the blocks' pins from
-tme_fme's floorplan (the write data and read data of a patch RAM on the edge
-that faces the loader, and the patch inputs of the interpolator on the edge
-that faces the RAMs) and lay out the blocks again, or to stand the patch RAMs
-in a column, so that the wires of equal pins run beside it. Neither has been
-run to the end.
+In the row floorplans placement and the clock tree ran through. The tree
+reached the sinks 115 ps to 543 ps after the edge at WC, because it waits for
+the blocks' own trees, and hold repair added 36,848 buffers after it and
+11,507 more for 7,680 endpoints in ``syn/repair_hold.tcl``.
 
 ``make equiv UNIT=tme_fme BUILD=small`` needs the routed netlist, so tme_fme
 is not yet proved equal to its RTL with the blocks as black boxes.
@@ -783,22 +789,23 @@ script.
        east one mirrored, with rows 4 um clear of the macros.
      - die 172.8 um x 159.84 um
    * - tme_fme
-     - 3 patch RAM blocks, the interpolator block (212.9 um square), the SATD
+     - 3 patch RAM blocks, the interpolator block (216.4 um square), the SATD
        block (104.4 um square) and 13 table and result RAMs
-     - The patch RAM blocks stand in a row along the bottom, 4 um above the
-       core's edge, with about 26 um between them. The interpolator stands
-       80 um above the middle one and the SATD 30 um east of it. The table
-       and result RAMs form one column pair, as in tme_fme_patch_ram, west of
-       the interpolator. Rows keep 4 um clear of every block and macro.
-     - die 600.48 um x 540 um
+     - The patch RAM blocks stand in a column 30 um from the west edge of the
+       core, 25 um apart. The interpolator stands 120 um east of them and the
+       SATD 30 um east of the interpolator. The table and result RAMs form
+       one column pair, as in tme_fme_patch_ram, above the SATD. Rows keep
+       4 um clear of every block and macro.
+     - die 699.84 um x 583.2 um
 
 Where macros are stacked in a column they keep a gap, 0.48 um in tme_win and
 0.96 um in the column pairs of tme_fme and its patch RAM. A macro's lowest pin
 is only 0.048 um above its edge, and its wire comes too close to the macro
 below when they abut. tme_win and tme_mvp put their pins on the top and bottom
-edges only, because the macros cover the sides. tme_fme and its patch RAM
-block keep their pins off the bottom edge, because the patch RAM blocks stand
-along the bottom of tme_fme. In a column pair the unmirrored column is moved
+edges only, because the macros cover the sides. tme_fme keeps its pins off
+the west edge, which the patch RAM blocks' own pins face, and the patch RAM
+block keeps its pins off its bottom edge, so that the gap above a RAM in the
+column serves that RAM's top pins alone. In a column pair the unmirrored column is moved
 by 8 nm, so that its pins lie between M5 tracks as the mirrored column's pins
 do. A pin on a track gets a via whose M4 pad comes too close to the macro's
 own M4 blockage 76 nm away.
