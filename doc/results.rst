@@ -691,7 +691,8 @@ can cross them on M8 and M9.
      - not finished
      - no routed netlist
      - 15 minutes to the failed global route of a row floorplan, 2.5 GB,
-       ``PNR_JOBS=4``, and 15 minutes to detailed routing in the column
+       ``PNR_JOBS=4``, and 15 minutes to detailed routing in the column,
+       whose routing took 4.9 GB
 
 Instances count the fill and tap cells. A block's figures are those of its
 layout alone, where its ports take the budgets of the SDC. The times are wall
@@ -722,20 +723,28 @@ dies:
        its lower edge, mostly on M8
    * - The same die, patch RAMs in a column on the west 25 um apart, a
        channel of 120 um to the interpolator (in ``syn/config.mk`` now)
-     - 776
-     - 0.7% of the die over 100%, up to 113%
+     - 776 (passes)
+     - 0.7% of the die over 100%, up to 113%, but see below
 
 The crowding came from the blocks' pins. Each block's pins were placed by its
 own layout, to suit the cells inside it, and each patch RAM has about 1,300
 pins on each of its west, north and east edges. A bit of the write data has
 its pin at the same place on all three RAMs, so in a row its wire runs along
 the RAMs, over them on M8 and M9 or under them, and the loader's 2,560 such
-wires did not fit there. In a column these wires run beside the RAMs. The
-detailed routing of the column floorplan, its timing and its proof are not
-finished at this revision. Should they fail, the next step is to place the
+wires did not fit there. In a column these wires run beside the RAMs.
+
+The column does not close either. Its detailed routing left 57 violations
+after 13 rounds, most of them over the top patch RAM, and the routed design
+missed setup by 948.6 ps at WC before the repair after routing, which had not
+finished at this revision. The patch read is the reason. After the clock
+tree, the read of the top patch RAM leaves the block 791 ps after the edge
+and reaches the interpolator's ``patch_i`` 1,146 ps later, through the half
+select and about 500 um of wire, and misses setup by 142.9 ps, where the SDC
+gives this stretch 10% of the period (260 ps). The next step is to place the
 blocks' pins from tme_fme's floorplan (the write and read data of a patch RAM
-on the edge that faces the loader, and the patch inputs of the interpolator
-on the edge that faces the RAMs) and lay out the blocks again.
+on the edge that faces the loader and the interpolator, and the patch inputs
+of the interpolator on the edge that faces the RAMs), to stand the RAMs close
+around the interpolator, and to lay out the blocks again.
 
 In the row floorplans placement and the clock tree ran through. The tree
 reached the sinks 115 ps to 543 ps after the edge at WC, because it waits for
