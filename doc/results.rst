@@ -739,7 +739,8 @@ missed setup by 948.6 ps at WC before the repair after routing, which had not
 finished at this revision. The patch read is the reason. After the clock
 tree, the read of the top patch RAM leaves the block 791 ps after the edge
 and reaches the interpolator's ``patch_i`` 1,146 ps later, through the half
-select and about 500 um of wire, and misses setup by 142.9 ps, where the SDC
+select and the wires from the top of the column, and misses setup by
+142.9 ps, where the SDC
 gives this stretch 10% of the period (260 ps). The next step is to place the
 blocks' pins from tme_fme's floorplan (the write and read data of a patch RAM
 on the edge that faces the loader and the interpolator, and the patch inputs
