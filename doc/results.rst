@@ -856,11 +856,14 @@ the flow's own hold repair after it has no buffers left to spend.
      - 27 minutes at ``PNR_JOBS=2`` on a shared machine
      - proved in 465 s on a shared machine, 1.8 GB, with the stages of its
        own synthesis
-   * - tme_fme
-     - 67,802 + 9,479, and 256 after routing
-     - about 55 minutes at ``PNR_JOBS=4``, with the machine shared
-     - no answer in 3,000 s (exit 2), 7.4 GB, with the stages of its own
-       synthesis
+   * - tme_fme_interp
+     - 5,489 + 1,123
+     - 23 minutes at ``PNR_JOBS=4``, with the machine shared
+     - proved in 1,133 s, 5.1 GB, with the stages of its own synthesis
+   * - tme_fme_satd
+     - 797 + 384
+     - 10 minutes at ``PNR_JOBS=2``, with the machine shared
+     - proved in 152 s, 0.7 GB, with the stages of its own synthesis
 
 The first figure is the flow's own hold repair after the clock tree, which is
 the one that the layout summary gives. In tme_hv the repair of
