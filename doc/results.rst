@@ -1208,42 +1208,42 @@ gets the cores mostly after the tests have ended and is the last lane to
 finish.
 
 On a clean clone with an empty HOME, on a machine of eight cores, the run of
-this revision took 1,934 s (32 minutes) and 14,635 s of CPU time, with every
-target passing. ``make test`` took 945 s and ``make coverage`` 1,916 s of wall
-time. Timed beside other work on the same machine, the run took 3,062 s (51
-minutes) and 22,035 s of CPU time, with the targets below. The requirements
-aim at half an hour for CI. The run before the tile split took 1,192 s and
-8,481 s of CPU time on the same machine with a layout beside it.
+the previous revision took 1,934 s (32 minutes) and 14,635 s of CPU time,
+with every target passing (``make test`` 945 s and ``make coverage`` 1,916 s of
+wall time). The run of this revision, on a clean clone with an empty HOME but
+on a machine of eight cores that was also running a layout and its proof,
+took 4,082 s (68 minutes) and 21,968 s of CPU time, with every target passing.
+It has not been timed on a clean machine. The requirements aim at half an hour
+for CI.
 
-.. list-table:: Targets of ``.ci/run``
+.. list-table:: Targets of ``.ci/run`` in this revision's run, beside a layout
    :header-rows: 1
 
    * - Target
      - Wall time
      - CPU time
    * - ``make lint``
-     - 166 s
-     - 186 s
+     - 174 s
+     - 149 s
    * - ``make elab``
-     - 11 s
-     - 11 s
+     - 18 s
+     - 13 s
    * - ``make test``
-     - 1,438 s
-     - 9,431 s
+     - 2,850 s
+     - 13,245 s
    * - ``make coverage``
-     - 3,055 s
-     - 10,551 s
+     - 4,081 s
+     - 6,845 s
    * - ``make formal``
-     - 502 s
-     - 1,400 s
+     - 663 s
+     - 1,101 s
    * - ``make mutants MUTANTS=ci``
-     - 251 s
-     - 447 s
+     - 580 s
+     - 616 s
 
-``make test`` ran 237 lines, 233 passing and the four listed failures.
-Coverage built 27 models in 5,570 s of CPU time, and its large-build model
-took 1,712 s of wall time at the lane's lower priority, so the large build's
-coverage tests started after 29 minutes.
+``make test`` ran 246 lines, 243 passing and the three listed failures.
+Coverage built its 18 models in 3,827 s of CPU time, the longest in 3,155 s
+of wall time at the lane's lower priority.
 
 Since coverage is the last lane to finish, its list now holds only the models
 and tests that add a point. A ``make coverage`` run of the previous list (162
