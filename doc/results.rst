@@ -1027,34 +1027,37 @@ that is not hit fails the run.
      - Large
      - Target
    * - RTL lines
-     - 98.8% (4,335 of 4,389)
-     - 99.4% (4,695 of 4,724)
+     - 98.7% (4,354 of 4,411)
+     - 99.4% (4,717 of 4,746)
      - 90%
    * - RTL branch points
-     - 96.9% (9,016 of 9,304)
-     - 98.1% (11,286 of 11,509)
+     - 96.9% (9,060 of 9,354)
+     - 98.1% (11,348 of 11,563)
      - 90%
    * - Cover points hit
      - 28 of 28
      - 37 of 37
      - all
 
-The figures are those of a ``make coverage`` run of the current list of 47
-tests, and ``dv/coverage_redundant.py`` had computed the same figures before
-from the coverage files of a run of the previous list of 162 tests. That run
-hit the same lines and cover points, and 96.9% (11,764 of 12,135) and 98.0%
-(18,407 of 18,780) of the branch points. The report counts a branch point once per instance, so the
-unit models that left the list took their instances' branch points out of the
-totals, although every point they hit is still hit in another model. In the
-models that stay, every branch point of every instance is hit as before. The
-lines of tme_tile2 itself are counted in the small build from the block's
-unit testbench, which places it over two stub engines (``tile2_unit_2``), and
-that test hits all 19 lines and all 4 branch points of tme_tile2. On the lines
-that the tile split changed, every line is hit, and the branch points missed
-are the clamp of a refinement patch at column 8191 (``tme_fme_load``), the
-clamp to the last strip in ``tme_hv_addr``, one branch of ``tme_win_strips``
-in the small build, and the slot check of ``tme_win_ring``, which only
-simulation runs.
+The figures are those of this revision's ``make coverage`` run in
+``.ci/run``, of the current list of 47 tests and the seven tests added since
+the list was chosen. ``dv/coverage_redundant.py`` chose the list from the
+coverage files of a run of the previous list of 162 tests on the RTL before
+this revision's changes, and a ``make coverage`` run of the list on that RTL
+gave the same lines and cover points as the full list. The report counts a
+branch point once per instance, so the unit models that left the list took
+their instances' branch points out of the totals. The script counts a point
+as hit wherever any model hits it, so three points of ``tme_win_strips`` that
+only the small build's window unit tests reached (line 182 and the lines at
+204 and 205) are now hit in the large build alone. The lines of tme_tile2
+itself are counted in the small build from the block's unit testbench, which
+places it over two stub engines (``tile2_unit_2``), and that test hits all 19
+lines and all 4 branch points of tme_tile2. On the other lines that the tile
+split changed, the branch points missed are the clamps of ``tme_hv_addr``
+(lines 51, 52, 61 and 62, in both builds), one branch of ``tme_win_strips``
+in the small build (line 200), and the slot check of ``tme_win_ring``, which
+only simulation runs. The clamp of a refinement patch at column 8191
+(``tme_fme_load``) is now reached by ``top_tile_right_edge`` in both builds.
 
 The list leaves out some tests of ``dv/tests.list``, each with its reason in
 ``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
