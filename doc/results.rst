@@ -1048,8 +1048,8 @@ gave the same lines and cover points as the full list. The report counts a
 branch point once per instance, so the unit models that left the list took
 their instances' branch points out of the totals. The script counts a point
 as hit wherever any model hits it, so three points of ``tme_win_strips`` that
-only the small build's window unit tests reached (line 182 and the lines at
-204 and 205) are now hit in the large build alone. The lines of tme_tile2
+the small build reached only in tests that left the list (line 182 and the
+lines at 204 and 205) are now hit in the large build alone. The lines of tme_tile2
 itself are counted in the small build from the block's unit testbench, which
 places it over two stub engines (``tile2_unit_2``), and that test hits all 19
 lines and all 4 branch points of tme_tile2. On the other lines that the tile
