@@ -389,7 +389,7 @@ same two runs with its RTL unchanged.
      - (not a block)
      - ``make synth-small SYNTH_TOP=tme_fme_patch_ram``
    * - tme_fme_interp
-     - +139.0 (148,986 cells)
+     - +176.6 (149,165 cells)
      - (not a block)
      - ``make synth-small SYNTH_TOP=tme_fme_interp``
    * - tme_fme_satd
@@ -693,13 +693,13 @@ can cross them on M8 and M9.
      - yes, in 7 s (0.14 GB)
      - 8 minutes, 0.7 GB, ``PNR_JOBS=2``
    * - ``tme_fme_interp``
-     - 384,397
+     - 383,389
      - 0
-     - 479.2 / 921.3
-     - 42.0 / 5.7
+     - 476.3 / 934.3
+     - 37.3 / 7.4
      - 0 / 0
-     - yes, in 1,133 s (5.1 GB)
-     - 23 minutes, 2.7 GB, ``PNR_JOBS=4``
+     - yes, in about 890 s
+     - 22 minutes, 2.7 GB, ``PNR_JOBS=3``
    * - ``tme_fme_satd``
      - 87,052
      - 0
@@ -722,8 +722,10 @@ can cross them on M8 and M9.
 Instances count the fill and tap cells. A block's figures are those of its
 layout alone, where its ports take the budgets of the SDC. The times are wall
 times on a machine shared with other layouts and syntheses, and a block's
-layout time includes its abstract, whose timing models took 361 s and 388 s
-for the interpolator.
+layout time includes its abstract, whose timing models took about six
+minutes each for the interpolator. The interpolator was laid out and proved
+again on this revision's RTL, after the intermediate predictions grew to 17
+bits, which widened its ``inter_o`` port.
 
 Every block is laid out clean and proved equal to its RTL, but tme_fme itself
 is not laid out yet. With the patch RAMs in a row along the bottom, global
@@ -891,9 +893,9 @@ the flow's own hold repair after it has no buffers left to spend.
      - proved in 465 s on a shared machine, 1.8 GB, with the stages of its
        own synthesis
    * - tme_fme_interp
-     - 5,489 + 1,123
-     - 23 minutes at ``PNR_JOBS=4``, with the machine shared
-     - proved in 1,133 s, 5.1 GB, with the stages of its own synthesis
+     - 5,432 + 1,467
+     - 22 minutes at ``PNR_JOBS=3``, with the machine shared
+     - proved in about 890 s, with the stages of its own synthesis
    * - tme_fme_satd
      - 797 + 384
      - 10 minutes at ``PNR_JOBS=2``, with the machine shared
