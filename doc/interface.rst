@@ -47,9 +47,12 @@ differ are given per build as large / small.
      - 16,384 cycles
      - 16,384 cycles
 
-The read limit of 64 bursts in flight keeps the requirements' bytes in flight
-(16 x 512 bytes and 8 x 512 bytes) with the row-sized bursts that a strip fetch
-produces: 64 x 128 bytes at 10 bits, and 64 x 64 bytes at 8 bits.
+The read limit of 64 bursts in flight, with the row bursts of a strip fetch,
+keeps 64 x 128 bytes (8 KB, the 16 x 512 bytes of the requirements) in flight
+for a 10-bit job on the large build and 64 x 64 bytes (4 KB, the required 8 x
+512 bytes) on the small build. An 8-bit job on the large build also has 4 KB in
+flight. That is enough, because a CTU's strips are then half the bytes in the
+same number of row bursts, so the read latency covered is that of a 10-bit job.
 
 A third configuration, the tile build (``TmeCfgTile``), is the large build with
 strip rings of 11 full-precision and 8 H strips per lane instead of 8 and 6, so
@@ -117,13 +120,14 @@ them for each build.
 Reset
 -----
 
-There is one clock domain and one reset. While ``rst_ni`` is low, no port accepts or offers a transfer: PREADY, RREADY,
-BREADY, AWVALID, WVALID, ARVALID and TVALID are low, and ``irq_o`` is low.
-RREADY and BREADY come from registers and rise at the first clock edge after
-``rst_ni`` rises. Reset clears the job queue, the
-staging and shadow registers, the status and interrupt bits, the lambda table,
-the microcode store, the line buffer and every control state. The first APB
-access after ``rst_ni`` rises is served normally, with no wait state.
+There is one clock domain and one reset. While ``rst_ni`` is low, no port
+accepts or offers a transfer: PREADY, RREADY, BREADY, AWVALID, WVALID, ARVALID
+and TVALID are low, and ``irq_o`` is low. RREADY and BREADY come from registers,
+rise at the first clock edge after ``rst_ni`` rises and stay high while
+``rst_ni`` is high. Reset clears the job queue, the staging and shadow
+registers, the status and interrupt bits, the lambda table, the microcode store,
+the line buffer and every control state. The first APB access after ``rst_ni``
+rises is served normally, with no wait state.
 
 Reset forgets every outstanding AXI transfer. The block must therefore only be
 reset in mid-traffic when the AXI interconnect and the stream sink attached to
@@ -138,8 +142,9 @@ APB slave
 The slave has no wait states: PREADY is high in every access phase outside
 reset. Every register is 32 bits wide at a word address. PSTRB and PPROT are
 ignored, and a write always writes the whole word. Reads of reserved bits return
-zero. An access to an address that is not in the map reads zero, writes
-nothing and answers with PSLVERR. A write to a read-only register is ignored
+zero. An address with PADDR[1:0] not zero is not in the map. An access to an
+address that is not in the map reads zero, writes nothing and answers with
+PSLVERR. A write to a read-only register is ignored
 and answered with PSLVERR. A read of a write-only register returns zero without
 error.
 
@@ -165,7 +170,7 @@ error.
      - STATUS
      - RO
      - 0
-     - [0] busy (a job is running or draining), [1] abort drain in progress, [4:2] queue count 0 to 4, [5] queue full, [31:16] tag of the running job, zero when idle
+     - [0] busy (a job is running, an abort drain included), [1] abort drain in progress, [4:2] queue count 0 to 4, [5] queue full, [31:16] tag of the running job, zero when idle
    * - 0x00C
      - ABORT
      - WO
@@ -341,10 +346,12 @@ bits as zero.
 Interrupts
 ~~~~~~~~~~
 
-Each INT_STATUS bit is set by its event and cleared by writing 1 to it. When a
-write that clears a bit meets a new event for the same bit in the same cycle,
-the bit stays set. ``irq_o`` is the OR of INT_STATUS AND INT_ENABLE and is a
-registered level.
+Each INT_STATUS bit is set by its event and cleared by writing 1 to it. An
+event sets its INT_STATUS bit, and its info register, at most two cycles after
+it. When a write that clears a bit completes on the edge that sets the same
+bit, the bit stays set. ``irq_o`` is a registered level, the OR of INT_STATUS
+AND INT_ENABLE, and it changes on the same edge as the INT_STATUS or INT_ENABLE
+bit that changes it.
 
 .. list-table:: Interrupt events
    :header-rows: 1
@@ -362,7 +369,7 @@ registered level.
    * - 4 overflow
      - A PUSH write finds the queue full
    * - 5 abort done
-     - An ABORT write has been handled (see Abort)
+     - An ABORT write stops nothing, or the drain of the job it stopped ends (see Abort)
    * - 6 budget stop
      - A record with a budget-stop flag set in any lane is accepted by the sink
 
@@ -376,16 +383,25 @@ answered with PSLVERR and INT_STATUS.overflow is set. A job that leaves the
 queue in the same cycle does not make room for that push. The staging registers
 keep their values after a push.
 
-Jobs run one after another in push order. When the engine is idle and the queue
-is not empty, the head job is validated. A valid job becomes the running job:
+Jobs run one after another in push order. The head job of the queue is
+validated, and a valid job becomes the running job once the engine is free:
 its fields are copied into SHADOW, its program is copied out of the microcode
 store, the line buffer is cleared and fetching starts. A rejected job sets
 REJECT_INFO and INT_STATUS.rejected and is dropped, and the next job is
 validated. A job ends when its last record has been accepted by the sink and
-the last write response of its motion field has arrived. DONE_INFO and
-INT_STATUS.done are then set, and the next job can start two cycles later. The
-gap lets an error in the job's last write response reach ERR_ADDR and ERR_INFO
-before the next job clears them.
+the last write response of its motion field has arrived, and its end sets
+DONE_INFO and INT_STATUS.done.
+
+Validation reads the job's 16 program words from the microcode store and then
+applies the checks below. It runs while the job ahead is still running, and it
+ends at most 22 cycles after the job reaches the head of the queue, plus one
+cycle for each STEP read in that time. A job reaches the head on the edge that
+completes its PUSH into an empty queue, and otherwise on the edge that starts
+or rejects the job ahead of it. The job is started or rejected on the edge that
+ends its validation, or on the second edge after the running job sets
+INT_STATUS.done or abort-done, if that is later. The two-cycle gap lets an error
+in a job's last write response reach ERR_ADDR and ERR_INFO before the next job
+clears them.
 
 Validation
 ~~~~~~~~~~
@@ -450,25 +466,29 @@ Abort
 ~~~~~
 
 An ABORT write carries a job tag. If a job is running, no abort is draining and
-the tag equals the running job's tag, the write starts an abort of that job.
-If no job is running, or the tag does not match, the write stops nothing:
-ABORT_INFO is set to the tag with stopped clear and INT_STATUS.abort-done is
-set at once. A write to ABORT while an abort drains is ignored and answered
-with PSLVERR. Every accepted ABORT write therefore raises abort-done exactly
-once, and the tag in the write makes sure that an abort meant for a job that
-has just ended cannot stop the next one. If the last write response of a job
-and an ABORT write with its tag meet in the same cycle, the job completes
-normally and the abort finds no running job.
+the tag equals the running job's tag, the write starts an abort of that job. If
+no job is running, or the tag does not match, the write stops nothing:
+ABORT_INFO is set to the tag with stopped clear and INT_STATUS.abort-done is set
+on the edge that completes the write. A write to ABORT while an abort drains is
+ignored and answered with PSLVERR. Every accepted ABORT write therefore raises
+abort-done exactly once, and the tag in the write makes sure that an abort meant
+for a job that has just ended cannot stop the next one. If the last write
+response of a job and an ABORT write with its tag meet in the same cycle, the
+job completes normally and the abort finds no running job.
 
-An abort drains the job as follows. No new read is issued, and outstanding reads
-complete and their data is dropped. The search and refinement stop. A record
-whose first beat has already been offered (TVALID high) is sent to its end,
-and no further record of the job is offered. No new motion-field burst is
-started, and every burst whose address has been issued completes with all its
-data beats. When the last of these responses has arrived, ABORT_INFO is set
-with stopped set, INT_STATUS.abort-done is set and the engine is idle. No done
-interrupt is raised for an aborted job. The queue is kept, and the next job is
-validated after the drain.
+An abort drains the job as follows. From the second cycle after the ABORT write
+completes, ARVALID and AWVALID do not rise for a new read or motion-field burst
+of the job, and from the third cycle TVALID does not rise for a new record. When
+the write completes on the edge after the one that started the job, each of
+these takes effect a cycle later. Outstanding reads complete and their data is
+dropped. The search and refinement stop. A record whose first beat has been
+offered (TVALID high) before then is sent to its end, and so is the next record
+if TVALID stays high between the two. Every motion-field burst whose address has
+been issued completes with all its data beats. Once the last of these responses
+has arrived and the search and refinement have stopped, the drain ends. Its end
+sets ABORT_INFO with stopped set and INT_STATUS.abort-done, and the engine is
+idle. SHADOW and the STATUS tag keep the aborted job's values until its drain
+ends. No done interrupt is raised for an aborted job, and the queue is kept.
 
 Job statistics and error capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,7 +616,7 @@ Every read is an INCR burst at full bus width (ARSIZE 5 / 4), ARCACHE 0011,
 ARPROT 000, and never crosses a 4 KB boundary. The read ID gives the stream:
 0 for source and QP map, 1 for L0 strips, 2 for L1 strips and 3 for the motion
 field. At most 64 read bursts are outstanding. A burst is issued only when the
-place its data lands in is free, so RREADY is high whenever ``rst_ni`` is high.
+place its data lands in is free, which lets RREADY stay high (see Reset).
 Responses of one ID return in order, and responses of different IDs may be
 interleaved beat by beat. The order in which bursts are issued is not specified
 and tests must not depend on it.
@@ -663,8 +683,8 @@ Writes
 Each CTU writes its motion-field entries as one burst per block row 4cy to
 min(4cy+3, ceil(H/16)-1), at ``fout_base + by * fout_stride + 64cx``, covering
 entries 4cx to min(4cx+3, ceil(W/16)-1). The burst is INCR at full width with
-AWID 0, AWCACHE 0011, and WSTRB covers exactly the entry bytes (at 256 bits a
-single trailing entry fills the low half of its beat). SLVERR or DECERR on B
+AWID 0, AWCACHE 0011, AWPROT 000, and WSTRB covers exactly the entry bytes (at
+256 bits a single trailing entry fills the low half of its beat). SLVERR or DECERR on B
 sets INT_STATUS.write-error, and the job continues. The order of motion-field
 bursts relative to records is not specified.
 
@@ -1189,7 +1209,6 @@ is enabled and the CTU is not marked, and the MV is zero otherwise.
 Where requests meet
 -------------------
 
-* An INT_STATUS clear and a new event on the same bit: the bit stays set.
 * A PUSH and the start of a job in one cycle: the queue count at the start of
   the cycle decides whether the queue is full.
 * A LAMBDA or STEP write and a PUSH: once the PUSH completes the queue is not
