@@ -194,6 +194,7 @@ package tme_tb_env_pkg;
       end else begin
         start = job.records[job.records.size()-1].last_cycle;
       end
+      job.note_spacing(record.last_cycle - start, job.records.size() == 0);
       if (record.last_cycle - start > bound) begin
         tb_fail($sformatf(
                 "job %0d record %0d ended %0d cycles after %s, the bound is %0d",
@@ -443,6 +444,7 @@ package tme_tb_env_pkg;
           repeat (4) @(bench.tick);
           $display("job %0d done at cycle %0d: %s, %0d records", jobs[i].tag, bench.cycle,
                    jobs[i].describe(), jobs[i].records.size());
+          if (jobs[i].spacings != 0) $display("%s", jobs[i].spacing_report());
           model_check(jobs[i]);
         end
       end

@@ -422,6 +422,10 @@ package tme_tb_pkg;
     longint end_cycle;
     bit checked;
     byte unsigned field_before[];
+    // Record spacings where the drain bound applies
+    longint first_spacing = -1;
+    longint worst_spacing = -1;
+    int unsigned spacings;
 
     function int unsigned bps();
       return bit10 ? 2 : 1;
@@ -476,6 +480,21 @@ package tme_tb_pkg;
 
     function logic [31:0] range_word();
       return {8'h00, 8'(range_y), 8'h00, 8'(range_x)};
+    endfunction
+
+    function void note_spacing(longint spacing, bit first);
+      spacings++;
+      if (first) first_spacing = spacing;
+      else if (spacing > worst_spacing) worst_spacing = spacing;
+    endfunction
+
+    // Worst spacing and its excess over the budget (twice the budget for the first record)
+    function string spacing_report();
+      string later = worst_spacing < 0 ? "none" : $sformatf(
+          "at most %0d apart (budget + %0d)", worst_spacing, worst_spacing - longint'(budget));
+      return $sformatf(
+          "drain: job %0d budget %0d, %0d records checked, first %0d (2 x budget + %0d), later %s",
+          tag, budget, spacings, first_spacing, first_spacing - 2 * longint'(budget), later);
     endfunction
 
     function string describe();

@@ -287,6 +287,7 @@ package tme_tb2_env_pkg;
       end else begin
         start = job.records[job.records.size()-1].last_cycle;
       end
+      job.note_spacing(record.last_cycle - start, job.records.size() == 0);
       if (record.last_cycle - start > bound) begin
         tb_fail($sformatf(
                 "%s job %0d record %0d ended %0d cycles after %s, the bound is %0d",
@@ -570,6 +571,8 @@ package tme_tb2_env_pkg;
           repeat (4) @(bench.tick);
           $display("%s job %0d done at cycle %0d: %s, %0d records", target.name, target.jobs[i].tag,
                    bench.cycle, target.jobs[i].describe(), target.jobs[i].records.size());
+          if (target.jobs[i].spacings != 0)
+            $display("%s %s", target.name, target.jobs[i].spacing_report());
           model_check(engine, target.jobs[i], i == job.index ? frame : null);
         end
       end
