@@ -44,8 +44,8 @@ differ are given per build as large / small.
      - 762
      - 172
    * - Drain bound
-     - 16,384 cycles
-     - 16,384 cycles
+     - 15,360 cycles
+     - 14,592 cycles
 
 The read limit of 64 bursts in flight keeps the requirements' bytes in flight
 (16 x 512 bytes and 8 x 512 bytes) with the row-sized bursts that a strip fetch
@@ -55,7 +55,8 @@ A third configuration, the tile build (``TmeCfgTile``), is the large build with
 strip rings of 11 full-precision and 8 H strips per lane instead of 8 and 6, so
 that a tile with one edge on the picture's edge changes tile rows without
 waiting (see Reads). Everything this document gives for the large build holds
-for it, except for that wait. Its top wrapper is ``tme_top_tile``, and two of its engines
+for it, except for that wait and the drain bound, which is 12,288 cycles in the
+tile build. Its top wrapper is ``tme_top_tile``, and two of its engines
 form the block tme_tile2.
 
 Ports
@@ -851,7 +852,82 @@ therefore reports a visited candidate.
 With an always-ready sink and read latency of at most 64 cycles, the last beat
 of every record is accepted no more than budget + drain bound cycles after the
 last beat of the previous record of the same job, and the first record of a job
-no more than twice that after the job starts. The testbench asserts this.
+no more than twice that after the job starts. The testbench asserts this for
+every record of a test that runs under these conditions.
+
+The bound holds for every job, and the budget does not shorten the whole of a
+CTU. Refinement takes a fixed time per CTU and lane whatever the budget (2,949
+cycles with bi-prediction in the large build and 9,365 in the small one, as the
+unit interfaces note gives), so with a small budget it sets the record spacing.
+Two kinds of job wait longer. In a picture or tile less than five CTU columns
+wide, the search of a CTU waits for the line-buffer writes of the CTUs above
+(see Predictors), which come after their refinement. A tile with both edges
+inside the picture waits for ring slots at every tile-row change (see Reads),
+and then fetches the strips of its windows before it can search. In a
+one-column tile that is every CTU, and this is the job that sets the bound. The
+bound is the largest record spacing less the budget that we measured on it,
+plus at least 5% and rounded up to a multiple of 256 cycles:
+
+.. list-table:: Record spacing less the budget, one-column tile inside the picture
+   :header-rows: 1
+
+   * - Build
+     - Measured
+     - Drain bound
+     - Measured by
+   * - Small
+     - 13,655
+     - 14,592
+     - ``top_drain_bound``, ``top_drain_period``
+   * - Large
+     - 14,449
+     - 15,360
+     - ``top_drain_bound_large``, ``top_drain_period_large``
+   * - Tile
+     - 11,492
+     - 12,288
+     - ``top_drain_bound_tile``
+
+The tests run a long search program with refinement, two 10-bit references
+and bi-prediction in the large and tile builds, read latency 64 and budgets
+from 1 to above the program's need. The spacing less the budget changes little
+while the budget stops the search, and falls once the budget passes the
+program's need.
+
+The largest budget with which every record after a job's first arrives within
+the CTU period is the period less the drain bound. This is below zero in every
+build, 12,549 - 14,592 for 1080p60 in the small build and 3,137 - 15,360 for
+4K60 in the large build (3,137 - 12,288 in the tile build), so no budget
+guarantees either rate for every job. In particular the rule does not hold
+either rate with the two-step program of the throughput figures, which needs
+1,282 search cycles per CTU and lane in the large build and 4,024 in the small
+one. With a budget of one cycle we measured these spacings
+(``top_drain_period`` and ``top_drain_period_large``, listed as known issues):
+
+.. list-table:: Largest record spacing with a budget of 1
+   :header-rows: 1
+
+   * - Job
+     - Large
+     - Small
+   * - One-column tile inside the picture
+     - 14,450
+     - 13,656
+   * - Picture two CTU columns wide
+     - 4,328
+     - 10,579
+   * - Picture ten CTU columns wide
+     - 2,962
+     - 9,366
+   * - CTU period
+     - 3,137
+     - 12,549
+
+The picture ten CTU columns wide stays within the period in both builds, but
+the rule does not promise it. Even with a budget above the two-step program's
+need, the 3840-wide picture of the throughput figures spaces its records up to
+3,199 cycles apart in the large build (``top_measure_latency_bi_large`` at read
+latency 64), although it takes 3,026 cycles per CTU on average.
 
 Predictors
 ~~~~~~~~~~

@@ -127,7 +127,7 @@ package tme_pkg;
     HSlots: 6,
     VSlots: 5,
     RecordBeats: 762,
-    DrainBound: 16384
+    DrainBound: 15360
   };
 
   localparam tme_cfg_t TmeCfgSmall = '{
@@ -149,7 +149,7 @@ package tme_pkg;
     HSlots: 4,
     VSlots: 3,
     RecordBeats: 172,
-    DrainBound: 16384
+    DrainBound: 14592
   };
 
   // Tile build: the large build with rings that take a tile-row change without a wait
@@ -172,7 +172,7 @@ package tme_pkg;
     HSlots: 8,
     VSlots: 5,
     RecordBeats: 762,
-    DrainBound: 16384
+    DrainBound: 12288
   };
 
   // Strip heights of the rings
