@@ -42,6 +42,22 @@ module tme_regs
   localparam logic [31:0] IdValue = 32'h544D_4530;
   localparam logic [3:0] QueueFull = 4'(QueueDepth);
 
+  // Defined bits of the low and high word of a step, which a read returns with the rest as zero
+  localparam step_t StepFields = '{
+      reserved_hi: '0,
+      corner: '1,
+      half_h: '1,
+      half_w: '1,
+      reserved_lo: '0,
+      off_y: '1,
+      off_x: '1,
+      reserved_rate: '0,
+      rate: '1,
+      last: '1,
+      src: '1
+  };
+  localparam logic [1:0][31:0] StepWordFields = StepFields;
+
   // Word addresses, paddr[11:2]
   localparam logic [9:0] WordId = 10'h000;
   localparam logic [9:0] WordBuild = 10'h001;
@@ -397,7 +413,7 @@ module tme_regs
     end
   end
 
-  assign read_data = step_read_q ? step_data : prdata_q;
+  assign read_data = step_read_q ? (step_data & StepWordFields[index_q[0]]) : prdata_q;
 
   // Write actions
   assign table_write = access_write && (sel_q == SelLambda || sel_q == SelStep);

@@ -390,6 +390,11 @@ module tb_regs #(
     end
   endtask
 
+  // Defined bits of the low and high step words, as the step word tables give them
+  function automatic logic [31:0] step_fields(input int w);
+    return (w % 2 == 0) ? 32'h00FF_FF3F : 32'h00FF_FFFF;
+  endfunction
+
   task automatic write_step(input int prog, input int step, input logic [31:0] low,
                             input logic [31:0] high);
     write_reg(RegStep + 12'(64 * prog + 8 * step), low, 1'b0);
@@ -575,7 +580,16 @@ module tb_regs #(
       write_reg(RegStep + 12'(4 * w), value, 1'b0);
       step_model[w] = value;
     end
-    for (int w = 0; w < 256; w++) expect_reg(RegStep + 12'(4 * w), step_model[w]);
+    for (int w = 0; w < 256; w++) expect_reg(RegStep + 12'(4 * w), step_model[w] & step_fields(w));
+
+    // Reserved bits of every step word read as zero
+    for (int w = 0; w < 256; w++) begin
+      write_reg(RegStep + 12'(4 * w), 32'hFFFF_FFFF, 1'b0);
+      step_model[w] = 32'hFFFF_FFFF;
+    end
+    expect_reg(RegStep, 32'h00FF_FF3F);
+    expect_reg(RegStep + 12'h004, 32'h00FF_FFFF);
+    for (int w = 2; w < 256; w++) expect_reg(RegStep + 12'(4 * w), step_fields(w));
 
     // Read-only registers refuse writes and keep their value
     write_reg(RegId, 32'h0, 1'b1);
@@ -1062,9 +1076,9 @@ module tb_regs #(
     write_reg(RegStep + 12'h000, 32'h0000_0000, 1'b1);
     write_reg(RegStep + 12'h3FC, 32'h0000_0000, 1'b1);
     expect_reg(RegLambda + 12'h010, 32'h0000_1234);
-    expect_reg(RegStep + 12'h000, step_model[0]);
-    expect_reg(RegStep + 12'h004, step_model[1]);
-    expect_reg(RegStep + 12'h3FC, step_model[255]);
+    expect_reg(RegStep + 12'h000, step_model[0] & step_fields(0));
+    expect_reg(RegStep + 12'h004, step_model[1] & step_fields(1));
+    expect_reg(RegStep + 12'h3FC, step_model[255] & step_fields(255));
     pulse(job_end);
     wait_cycles(2);
     write_reg(RegLambda + 12'h010, 32'h0000_0042, 1'b0);
