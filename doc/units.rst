@@ -569,13 +569,20 @@ Packs records, writes the motion field, and reports job end.
      - Pulses and level to tme_regs and tme_top
    * - budget_stop_o, wr_err_report_o
      - out
-     - Pulse for an accepted record with a lane budget-stop flag, and the
-       ``err_report_t`` of a write error with its AWADDR, to tme_regs
+     - Pulse for a record with a lane budget-stop flag whose last beat has
+       left, to tme_top, and the ``err_report_t`` of a write error with its
+       AWADDR, to tme_regs
 
 record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
 one cycle after the last beat of a record or the last write response. Their
 sources include TREADY and the input valids, which would otherwise pass from
 an input port to an output port of the unit.
+
+tme_top places a skid buffer between rec_req_o and the record port, so a
+record leaves tme_out before the sink has accepted it. tme_top holds
+marked_o and budget_stop_o until the sink takes the record's last beat and
+passes them on to tme_regs a cycle after that handshake. In the same way it
+holds the job end until the buffer is empty.
 
 The stage takes CTUs in the order tme_win issues them, which is the tile scan,
 and every position it handles is a picture position: the record's column, row

@@ -48,9 +48,11 @@ module tme_top
   logic                                                                     job_end;
   logic                                                                     abort_done;
   logic                                                                     marked_record;
+  logic                                                                     marked_accepted_q;
   logic                                                                     write_error;
   err_report_t                                                              write_report;
   logic                                                                     budget_record;
+  logic                                                                     budget_accepted_q;
   logic                                                                     read_error;
   err_report_t                                                              read_report;
   logic         [               Lanes-1:0][            5:0]                 lambda_qp;
@@ -178,8 +180,8 @@ module tme_top
       .lambda_o      (lambda),
       .job_end_i     (job_end),
       .abort_done_i  (abort_done),
-      .marked_i      (marked_record),
-      .budget_stop_i (budget_record),
+      .marked_i      (marked_accepted_q),
+      .budget_stop_i (budget_accepted_q),
       .rd_err_valid_i(read_error),
       .rd_err_i      (read_report),
       .wr_err_valid_i(write_error),
@@ -679,6 +681,30 @@ module tme_top
 
   assign job_end = job_end_wait_q && !rec_port_valid;
 
+  // Record events at the port
+  // tme_out reports a marked or budget-stopped record when its last beat enters the skid buffer,
+  // and we hold the report until the sink takes that beat. A record is far longer than the buffer,
+  // so one flag of each kind is enough.
+  logic rec_port_last;
+  logic marked_wait_q;
+  logic budget_wait_q;
+
+  assign rec_port_last = rec_port_valid && rec_rsp_i.tready && rec_port.tlast;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_wait_q <= 1'b0;
+      budget_wait_q <= 1'b0;
+      marked_accepted_q <= 1'b0;
+      budget_accepted_q <= 1'b0;
+    end else begin
+      marked_wait_q <= (marked_record || marked_wait_q) && !rec_port_last;
+      budget_wait_q <= (budget_record || budget_wait_q) && !rec_port_last;
+      marked_accepted_q <= (marked_record || marked_wait_q) && rec_port_last;
+      budget_accepted_q <= (budget_record || budget_wait_q) && rec_port_last;
+    end
+  end
+
   // Unused status
   logic unused_status;
   // Lanes refine the same CTU, so lane 0 gives the token and the source buffer
@@ -713,6 +739,16 @@ module tme_top
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q_ready |-> fetch_q_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    searched_valid && !searched_ready |=> searched_valid);
+
+  a_record_event_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   marked_wait_q || budget_wait_q |-> rec_port_valid)
+  else $error("tme_top: record event waits with no beat at the port");
+
+  a_record_event_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(marked_record && marked_wait_q) && !(budget_record && budget_wait_q))
+  else $error("tme_top: record event of two records in the skid buffer");
 
   // Lanes finish the same CTU
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_lane_order
