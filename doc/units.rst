@@ -74,6 +74,11 @@ tme_regs
    * - job_end_i
      - in
      - Pulse: last record accepted and last write response received
+   * - job_ended_i
+     - in
+     - Level: the ports have seen the job's last record beat and last write
+       response, from the cycle of the later one, up to two cycles ahead of
+       job_end_i, until job_end_i. An ABORT write is judged against it
    * - abort_done_i
      - in
      - Pulse: the abort drain is complete
@@ -572,6 +577,9 @@ Packs records, writes the motion field, and reports job end.
      - Pulse for a record with a lane budget-stop flag whose last beat has
        left, to tme_top, and the ``err_report_t`` of a write error with its
        AWADDR, to tme_regs
+   * - end_on_resp_o
+     - out
+     - Level: the job ends here with the next write response
 
 record_done_o, marked_o, budget_stop_o, job_end_o and idle_o leave from flops,
 one cycle after the last beat of a record or the last write response. Their
@@ -582,7 +590,10 @@ tme_top places a skid buffer between rec_req_o and the record port, so a
 record leaves tme_out before the sink has accepted it. tme_top holds
 marked_o and budget_stop_o until the sink takes the record's last beat and
 passes them on to tme_regs a cycle after that handshake. In the same way it
-holds the job end until the buffer is empty.
+holds the job end until the buffer is empty. For the abort decision it also
+works out job_ended_i of tme_regs from end_on_resp_o, the write response at
+its port, job_end_o and the buffer, because job_end_o comes a cycle after the
+last write response and the job end reaches tme_regs a cycle later still.
 
 The stage takes CTUs in the order tme_win issues them, which is the tile scan,
 and every position it handles is a picture position: the record's column, row

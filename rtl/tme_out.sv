@@ -50,6 +50,7 @@ module tme_out
     output logic                                            line_done_o,
     output logic                                            record_done_o,
     output logic                                            job_end_o,
+    output logic                                            end_on_resp_o,
     output logic                                            marked_o,
     output logic                                            wr_err_o,
     output err_report_t                                     wr_err_report_o,
@@ -447,6 +448,11 @@ module tme_out
   assign resp_final = (outstanding == '0) || (outstanding == 6'd1 && field_b_done);
   assign job_end    = in_job_q && !abort_seen_q && rec_final && wr_final && resp_final;
 
+  // The job's part here ends with the next write response. tme_top watches for that response at
+  // its port, where the end of the job is seen two cycles ahead of job_end_o.
+  assign end_on_resp_o = in_job_q && !abort_seen_q && rec_final_q && wr_final &&
+      outstanding == 6'd1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_final_q <= 1'b0;
@@ -489,6 +495,13 @@ module tme_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    line_valid_o |-> {1'b0, line_o.block_col} < job_i.block_cols)
   else $error("tme_out: line update right of the picture");
+
+  // Once the record has left, the end can only come with the last write response, because a
+  // response follows the last data beat of its burst
+  a_end_on_resp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_end && rec_final_q |-> end_on_resp_o && field_b_done)
+  else $error("tme_out: job end after the record without its last write response");
 
   a_job_end_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_end_o |=> !job_end_o)

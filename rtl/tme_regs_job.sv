@@ -4,7 +4,9 @@
 // from the microcode store in 16 word reads, then tme_regs_check gives the reject reason, so the
 // job can start or be rejected in the cycle the engine turns idle. A matching ABORT starts a drain
 // of the running job, and abort-done is reported when the drain ends or, for a write that stops
-// nothing, at once.
+// nothing, at once. The write is judged against job_ended_i, the end as the ports see it, which
+// rises up to two cycles ahead of job_end_i, so an abort that meets the last handshakes of its job
+// stops nothing and the job completes.
 module tme_regs_job
   import tme_pkg::*;
 #(
@@ -21,6 +23,7 @@ module tme_regs_job
     input  logic                        abort_match_i,
     input  logic     [     TagBits-1:0] abort_tag_i,
     input  logic                        job_end_i,
+    input  logic                        job_ended_i,
     input  logic                        abort_done_i,
     output logic                        fetch_valid_o,
     output logic     [StepAddrBits-1:0] fetch_addr_o,
@@ -235,7 +238,7 @@ module tme_regs_job
   // Running job, abort and drain
   assign job_done = job_end_i && running_q && !draining_q;
   assign drain_done = abort_done_i && draining_q;
-  assign abort_hit = abort_write_i && abort_match_i && !job_end_i;
+  assign abort_hit = abort_write_i && abort_match_i && !job_ended_i;
   assign abort_miss = abort_write_i && !draining_q && !abort_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,6 +323,10 @@ module tme_regs_job
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    abort_o |-> running_q && draining_q)
   else $error("tme_regs_job: abort with no running job");
+
+  a_end_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_end_i |-> job_ended_i)
+  else $error("tme_regs_job: job end that the ports did not see");
 
   a_drain_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> running_q)

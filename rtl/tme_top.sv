@@ -46,6 +46,7 @@ module tme_top
   logic                                                                     abort;
   logic                                                                     busy;
   logic                                                                     job_end;
+  logic                                                                     job_ended;
   logic                                                                     abort_done;
   logic                                                                     marked_record;
   logic                                                                     marked_accepted_q;
@@ -149,6 +150,7 @@ module tme_top
   logic                                                                     line_done;
   logic                                                                     record_done;
   logic                                                                     out_job_end;
+  logic                                                                     out_end_on_resp;
   rec_req_t                                                                 rec_out;
   rec_rsp_t                                                                 rec_out_rsp;
   logic                                                                     rec_port_valid;
@@ -179,6 +181,7 @@ module tme_top
       .lambda_qp_i   (lambda_qp),
       .lambda_o      (lambda),
       .job_end_i     (job_end),
+      .job_ended_i   (job_ended),
       .abort_done_i  (abort_done),
       .marked_i      (marked_accepted_q),
       .budget_stop_i (budget_accepted_q),
@@ -629,6 +632,7 @@ module tme_top
       .line_done_o    (line_done),
       .record_done_o  (record_done),
       .job_end_o      (out_job_end),
+      .end_on_resp_o  (out_end_on_resp),
       .marked_o       (marked_record),
       .wr_err_o       (write_error),
       .wr_err_report_o(write_report),
@@ -680,6 +684,19 @@ module tme_top
   end
 
   assign job_end = job_end_wait_q && !rec_port_valid;
+
+  // Job end at the ports
+  // An ABORT write is judged against the end that the ports see. job_end comes up to two cycles
+  // later, because tme_out reports its end a cycle after the last write response and the end
+  // waits here a cycle more. The flag holds from the cycle of the later of the two last
+  // handshakes until job_end.
+  logic out_ended;
+  logic rec_port_empty;
+
+  assign out_ended = (out_end_on_resp && axi_rsp_i.b_valid && axi_req_o.b_ready) || out_job_end ||
+      job_end_wait_q;
+  assign rec_port_empty = !rec_port_valid || (rec_rsp_i.tready && rec_port.tlast);
+  assign job_ended = out_ended && rec_port_empty;
 
   // Record events at the port
   // tme_out reports a marked or budget-stopped record when its last beat enters the skid buffer,
@@ -749,6 +766,15 @@ module tme_top
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(marked_record && marked_wait_q) && !(budget_record && budget_wait_q))
   else $error("tme_top: record event of two records in the skid buffer");
+
+  a_job_ended_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ended |-> busy)
+  else $error("tme_top: job end at the ports with no job running");
+
+  a_job_ended_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_ended && !job_end && !abort |=> job_ended)
+  else $error("tme_top: job end at the ports dropped before the job end");
 
   // Lanes finish the same CTU
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_lane_order

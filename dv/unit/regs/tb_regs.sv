@@ -82,6 +82,8 @@ module tb_regs #(
   logic [Cfg.Lanes-1:0][5:0] lambda_qp;
   logic [Cfg.Lanes-1:0][LambdaBits-1:0] lambda;
   logic job_end;
+  logic job_ended;
+  logic ports_ended;
   logic abort_done;
   logic marked;
   logic wr_err;
@@ -108,6 +110,7 @@ module tb_regs #(
       .lambda_qp_i (lambda_qp),
       .lambda_o    (lambda),
       .job_end_i   (job_end),
+      .job_ended_i (job_ended),
       .abort_done_i(abort_done),
       .marked_i      (marked),
       .budget_stop_i (budget_stop),
@@ -116,6 +119,10 @@ module tb_regs #(
       .wr_err_valid_i(wr_err),
       .wr_err_i      (wr_report)
   );
+
+  // The top reports the job end at its ports from the cycle of the last handshakes, up to two
+  // cycles ahead of job_end, and until job_end. Tests that only pulse job_end see both together.
+  assign job_ended = job_end || ports_ended;
 
   // Test state
   int errors = 0;
@@ -1539,6 +1546,77 @@ module tb_regs #(
     end
   endtask
 
+  // An ABORT write on the edge at which the ports end its job, or on the edge after, finds no
+  // running job and the job completes. One edge earlier it stops the job. The lead is the number of
+  // edges from the port end to the access edge.
+  task automatic test_abort_port_end();
+    logic [31:0] data;
+    logic [31:0] done_before;
+    logic [31:0] cycles_before;
+    bit slverr;
+    bit second_slverr;
+    int aborts_before;
+    longint done_edge;
+
+    simple_program(0);
+    for (int lead = -1; lead <= 1; lead++) begin
+      int tag;
+      tag = 901 + lead;
+      read_reg(RegDoneInfo, done_before);
+      read_reg(RegCycles, cycles_before);
+      run_job(tag);
+      clear_int();
+      aborts_before = aborts;
+      done_edge = -1;
+      second_slverr = 1'b0;
+      fork
+        begin
+          apb(RegAbort, 1'b1, 32'(tag), data, slverr);
+          if (lead == 0) apb(RegAbort, 1'b1, 32'(tag), data, second_slverr);
+        end
+        if (lead >= 0) begin
+          // The access edge follows the second falling edge from here
+          repeat (2 - lead) @(negedge clk);
+          ports_ended = 1'b1;
+          repeat (2) @(negedge clk);
+          job_end = 1'b1;
+          @(negedge clk);
+          job_end = 1'b0;
+          ports_ended = 1'b0;
+          done_edge = cycle;
+        end
+      join
+
+      check(!slverr && !second_slverr, $sformatf("abort with lead %0d answered PSLVERR", lead));
+      if (lead >= 0) begin
+        read_reg(RegIntStatus, data);
+        check(data[IntAbortDone], $sformatf("abort-done missing, lead %0d", lead));
+        expect_reg(RegAbortInfo, 32'(tag));
+        check(aborts == aborts_before, $sformatf("abort with lead %0d stopped the job", lead));
+        expect_reg(RegDoneInfo, 32'(tag));
+        expect_reg(RegCycles, 32'(done_edge - busy_edge));
+        read_reg(RegIntStatus, data);
+        check(data[IntDone] && data[IntAbortDone], $sformatf(
+              "INT_STATUS 0x%08x after an abort with lead %0d", data, lead));
+        expect_reg(RegStatus, 32'h0);
+      end else begin
+        wait_cycles(2);
+        check(aborts == aborts_before + 1, "abort ahead of the port end did not start");
+        read_reg(RegStatus, data);
+        check(data[0] && data[1], $sformatf("STATUS 0x%08x in the drain", data));
+        pulse(abort_done);
+        expect_reg(RegAbortInfo, 32'h0001_0000 | 32'(tag));
+        read_reg(RegIntStatus, data);
+        check(data[IntAbortDone] && !data[IntDone], $sformatf(
+              "INT_STATUS 0x%08x after a drain", data));
+        expect_reg(RegDoneInfo, done_before);
+        expect_reg(RegCycles, cycles_before);
+        expect_reg(RegStatus, 32'h0);
+      end
+    end
+    clear_int();
+  endtask
+
   // Resets: access in the first cycle after reset, reset in mid-traffic
   task automatic reset_cycle(input int low_cycles);
     @(negedge clk);
@@ -1652,6 +1730,7 @@ module tb_regs #(
   initial begin
     req = '0;
     job_end = 1'b0;
+    ports_ended = 1'b0;
     abort_done = 1'b0;
     marked = 1'b0;
     wr_err = 1'b0;
@@ -1683,6 +1762,7 @@ module tb_regs #(
     test_done_info();
     test_job_statistics();
     test_error_capture();
+    test_abort_port_end();
     test_first_access();
     test_reset_in_traffic();
 
