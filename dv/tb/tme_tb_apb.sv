@@ -12,6 +12,11 @@ module tme_tb_apb
     input  apb_rsp_t apb_rsp_i
 );
 
+  // Rising edges counted as the testbench top counts them
+  longint edge_count = 1;
+
+  always @(posedge clk_i) edge_count <= edge_count + 1;
+
   // Setup phase in the cycle after the edge that follows the request, access phase next
   initial begin
     apb_req_o = '0;
@@ -34,6 +39,7 @@ module tme_tb_apb
       end while (!apb_rsp_i.pready);
       request.rdata  = apb_rsp_i.prdata;
       request.slverr = apb_rsp_i.pslverr;
+      request.cycle  = edge_count;
       request.done   = 1;
       apb_req_o <= '0;
     end

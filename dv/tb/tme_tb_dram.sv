@@ -94,6 +94,17 @@ module tme_tb_dram
     return 0;
   endfunction
 
+  // Rising edges counted as the testbench top counts them, for the handshake log
+  longint edge_count = 1;
+
+  always @(posedge clk_i) edge_count <= edge_count + 1;
+
+  // The response at the head of the queue is the one the test holds back
+  function automatic bit b_held();
+    return state.b_hold_index >= 0 && state.b_cycles.size() == state.b_hold_index &&
+        (state.b_release_cycle == 0 || edge_count + 1 < state.b_release_cycle);
+  endfunction
+
   function automatic int unsigned pick_latency();
     if (state.latency_max <= state.latency_min) return state.latency_min;
     return state.latency_min + $urandom_range(state.latency_max - state.latency_min);
@@ -301,8 +312,12 @@ module tme_tb_dram
         end
         void'(b_queue.pop_front());
         b_valid_q <= 1'b0;
+        state.b_cycles.push_back(edge_count);
       end
       if (!(b_valid_q && !axi_req_i.b_ready) && b_queue.size() > 0 &&
+          b_queue[0].ready_cycle <= cycle && b_held()) begin
+        if (state.b_held_cycle == 0) state.b_held_cycle = edge_count;
+      end else if (!(b_valid_q && !axi_req_i.b_ready) && b_queue.size() > 0 &&
           b_queue[0].ready_cycle <= cycle) begin
         b_valid_q <= 1'b1;
         b_id_q <= AxiIdBits'(b_queue[0].id);

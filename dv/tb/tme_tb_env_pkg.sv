@@ -24,6 +24,8 @@ package tme_tb_env_pkg;
     int unsigned drain_checks;
     logic [31:0] fme_staged;
     logic [31:0] tile_staged;
+    // Edge on which the access phase of the last register access completed
+    longint access_cycle;
 
     function new();
       dram = bench.dram;
@@ -46,6 +48,7 @@ package tme_tb_env_pkg;
       while (!request.done) @(bench.tick);
       rdata  = request.rdata;
       slverr = request.slverr;
+      access_cycle = request.cycle;
     endtask
 
     task apb_write(input int unsigned addr, input logic [31:0] data, input bit expect_err = 0);
@@ -54,8 +57,8 @@ package tme_tb_env_pkg;
       apb_access(1, addr, data, unused, slverr);
       tme_model_apb_write(addr, data);
       if (slverr) tme_model_apb_refused();
-      if (addr == RegFme && !slverr) fme_staged = data;
-      if (addr == RegJobTile && !slverr) tile_staged = data;
+      if (addr == RegFme && !slverr) fme_staged = data & ~undefined_bits(RegFme);
+      if (addr == RegJobTile && !slverr) tile_staged = data & ~undefined_bits(RegJobTile);
       if (slverr != expect_err) begin
         tb_fail($sformatf(
                 "APB write 0x%03h = 0x%08h: PSLVERR expected %0b seen %0b",
@@ -183,7 +186,7 @@ package tme_tb_env_pkg;
       longint bound = longint'(job.budget) + TbCfg.DrainBound;
       longint start;
       bit applies = drain_check && sink.ready_pct == 100 && sink.stall_max == 0 &&
-          sink.slow_from_beat == 0 &&
+          sink.slow_from_beat == 0 && sink.hold_beat < 0 &&
           dram.latency_max <= 64 && dram.ar_ready_pct == 100 && dram.timed_armed.size() == 0 &&
           dram.timed_fired.size() == 0;
       if (!applies) return;
@@ -298,8 +301,23 @@ package tme_tb_env_pkg;
       content.fill_qp(job.qp_base, job.qp_stride, job.ctu_cols(), job.ctu_rows(), 22, 37);
     endfunction
 
-    // Push the staging registers of a job
-    task push_job(tme_job job, bit expect_full = 0);
+    // Bits of a staging register that the register map leaves undefined
+    function logic [31:0] undefined_bits(int unsigned addr);
+      case (addr)
+        RegJobSize: return 32'hE000_C000;
+        RegJobCtrl: return 32'h0000_F080;
+        RegJobRange: return 32'hFF00_FF00;
+        RegJobBudget: return 32'hFFF0_0000;
+        RegFme: return 32'hFFFF_00FC;
+        RegJobTile: return 32'hFF00_FF80;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    // Push the staging registers of a job; with undefined_ones every undefined bit is written as
+    // one, which must change nothing
+    task push_job(tme_job job, bit expect_full = 0, bit undefined_ones = 0);
+      logic [31:0] mask = undefined_ones ? '1 : '0;
       if (!expect_full && !job.expect_reject) begin
         int unsigned first = job.field_shared ? 64 * job.tile_first : 0;
         int unsigned last = job.field_shared ? 64 * (job.tile_last() + 1) : job.fout_stride;
@@ -312,10 +330,10 @@ package tme_tb_env_pkg;
           end
         end
       end
-      apb_write(RegJobSize, job.size_word());
-      apb_write(RegJobCtrl, job.ctrl_word());
-      apb_write(RegJobRange, job.range_word());
-      apb_write(RegJobBudget, job.budget);
+      apb_write(RegJobSize, job.size_word() | (undefined_bits(RegJobSize) & mask));
+      apb_write(RegJobCtrl, job.ctrl_word() | (undefined_bits(RegJobCtrl) & mask));
+      apb_write(RegJobRange, job.range_word() | (undefined_bits(RegJobRange) & mask));
+      apb_write(RegJobBudget, job.budget | (undefined_bits(RegJobBudget) & mask));
       apb_write(RegSrcBase, job.src_base);
       apb_write(RegSrcStride, job.src_stride);
       apb_write(RegRef0Base, job.ref_base[0]);
@@ -335,10 +353,12 @@ package tme_tb_env_pkg;
         if (job.metric < 0) job.metric = fme_staged[1:0];
         if (job.clip < 0) job.clip = fme_staged[15:8];
       end
-      if (job.fme_word() != fme_staged) apb_write(RegFme, job.fme_word());
+      if (job.fme_word() != fme_staged || undefined_ones) begin
+        apb_write(RegFme, job.fme_word() | (undefined_bits(RegFme) & mask));
+      end
       // Likewise JOB_TILE, which jobs without a tile never write
-      if (job.tile_word() != tile_staged) begin
-        apb_write(RegJobTile, job.tile_word());
+      if (job.tile_word() != tile_staged || undefined_ones) begin
+        apb_write(RegJobTile, job.tile_word() | (undefined_bits(RegJobTile) & mask));
         // A refused JOB_TILE would run the job on another tile, and nothing after it can pass
         if (tile_staged != job.tile_word()) $fatal(1, "JOB_TILE write refused, test %s", test_name);
       end

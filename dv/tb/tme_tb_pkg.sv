@@ -848,6 +848,13 @@ package tme_tb_pkg;
     // the beats before it
     bit error_last_beat;
     int unsigned protocol_errors;
+    // Edge of every B handshake, and a B response held back: the one numbered b_hold_index in
+    // that log (-1 is off) is offered for the edge b_release_cycle, or never while that is 0.
+    // b_held_cycle is the edge on which it was first ready but held.
+    longint b_cycles[$];
+    int b_hold_index = -1;
+    longint b_release_cycle;
+    longint b_held_cycle;
 
     function void arm_timed_error(int unsigned id, int unsigned count, logic [1:0] resp,
                                   int unsigned extra_latency);
@@ -880,6 +887,13 @@ package tme_tb_pkg;
     // From this beat of each record on, ready_pct gives way to slow_ready_pct (0 is off)
     int unsigned slow_from_beat;
     int unsigned slow_ready_pct;
+    // TREADY stays low ahead of beat hold_beat of every record (-1 is off) until it rises for
+    // the edge release_cycle, or for good while that is 0. held_cycle is the edge on which the
+    // held beat was first seen offered, and held_tlast its TLAST.
+    int hold_beat = -1;
+    longint release_cycle;
+    longint held_cycle;
+    bit held_tlast;
     mailbox #(tme_record) records = new();
     int unsigned beats_received;
     int unsigned records_received;
@@ -892,6 +906,8 @@ package tme_tb_pkg;
     logic [31:0] wdata;
     logic [31:0] rdata;
     bit slverr;
+    // Edge on which the access phase completed
+    longint cycle;
     bit done;
   endclass
 

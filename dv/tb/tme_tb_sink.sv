@@ -23,12 +23,23 @@ module tme_tb_sink
   // Counts rising edges like the testbench top, so that both give the same cycle number
   longint cycle = 1;
 
+  function automatic int next_beat();
+    return current == null ? 0 : current.beats.size();
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
       stall_left = 0;
       current = null;
     end else begin
+
+      // The held beat as first offered
+      if (rec_req_i.tvalid && !ready_q && state.hold_beat >= 0 && state.held_cycle == 0 &&
+          next_beat() == state.hold_beat) begin
+        state.held_cycle = cycle;
+        state.held_tlast = rec_req_i.tlast;
+      end
 
       // Accept a beat
       if (beat_taken) begin
@@ -55,7 +66,10 @@ module tme_tb_sink
       // Next ready. A stall may only begin after an accepted beat. Drawn on every cycle, stalls
       // kept a sink that is ready one cycle in ten idle for nine tenths of the run, and the
       // coverage simulator pays as much for an idle cycle as for a busy one.
-      if (stall_left > 0) begin
+      if (state.hold_beat >= 0 && next_beat() == state.hold_beat &&
+          (state.release_cycle == 0 || cycle + 1 < state.release_cycle)) begin
+        ready_q <= 1'b0;
+      end else if (stall_left > 0) begin
         stall_left--;
         ready_q <= 1'b0;
       end else if (state.stall_max > 0 && beat_taken && $urandom_range(99) < state.stall_pct) begin

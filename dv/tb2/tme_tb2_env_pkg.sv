@@ -80,6 +80,8 @@ package tme_tb2_env_pkg;
     longint watchdog_limit = 3_000_000;
     bit drain_check = 1;
     logic [7:0] field_fill = 8'h5A;
+    // Edge on which the access phase of the last register access completed
+    longint access_cycle;
 
     function new();
       foreach (engines[e]) engines[e] = new(e);
@@ -101,6 +103,7 @@ package tme_tb2_env_pkg;
       while (!request.done) @(bench.tick);
       rdata  = request.rdata;
       slverr = request.slverr;
+      access_cycle = request.cycle;
     endtask
 
     task apb_write(input int unsigned engine, input int unsigned addr, input logic [31:0] data,
@@ -275,7 +278,8 @@ package tme_tb2_env_pkg;
       longint bound = longint'(job.budget) + TbCfg.DrainBound;
       longint start;
       bit applies = drain_check && engine.sink.ready_pct == 100 && engine.sink.stall_max == 0 &&
-          engine.sink.slow_from_beat == 0 && engine.dram.latency_max <= 64 &&
+          engine.sink.slow_from_beat == 0 && engine.sink.hold_beat < 0 &&
+          engine.dram.latency_max <= 64 &&
           engine.dram.ar_ready_pct == 100 && engine.dram.timed_armed.size() == 0 &&
           engine.dram.timed_fired.size() == 0;
       if (!applies) return;
