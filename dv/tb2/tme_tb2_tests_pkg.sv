@@ -19,6 +19,7 @@ package tme_tb2_tests_pkg;
           test_apb();
           test_irq();
         end
+        "tile2_abort_job_end": test_abort_job_end();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
@@ -442,6 +443,124 @@ package tme_tb2_tests_pkg;
       apb_read_check(1, RegIntStatus, 0);
       apb_write(0, RegIntStatus, 1 << IntAbortDone);
       check_irq(0, "abort-done of engine 0 cleared");
+    endtask
+
+    // An ABORT write to one engine whose access phase completes offset edges after the edge E
+    // that takes both the last record beat and the last B of its one-CTU tile. The other engine
+    // runs the other tile and must not see the abort.
+    task abort_at_end(int unsigned engine, int offset);
+      tme_frame frame = moving_frame(128, 64, 1);
+      tme_job job = frame.jobs[engine];
+      tme_engine target = engines[engine];
+      int unsigned other = 1 - engine;
+      logic [31:0] status;
+      logic [31:0] data;
+      logic [31:0] done_before;
+      logic [31:0] cycles_before;
+      logic [31:0] other_abort;
+      longint idle_cycle;
+      longint busy_cycle;
+      longint end_cycle;
+      longint abort_cycle;
+      int unsigned last_b;
+      bit stops = offset < 0;
+      string name = $sformatf("%s, abort at E%s%0d", target.name, offset < 0 ? "" : "+", offset);
+
+      foreach (engines[e]) apb_write(e, RegIntStatus, 32'h7F);
+      apb_write(engine, RegIntEnable, (1 << IntDone) | (1 << IntAbortDone));
+      apb_read(engine, RegDoneInfo, done_before);
+      apb_read(engine, RegCycles, cycles_before);
+      apb_read(other, RegAbortInfo, other_abort);
+
+      // The last beat and the last B of the engine's tile wait until E
+      target.sink.hold_beat = TbCfg.RecordBeats - 1;
+      target.sink.release_cycle = 0;
+      target.sink.held_cycle = 0;
+      last_b = target.dram.b_cycles.size() + job.block_rows() - 1;
+      target.dram.b_hold_index = last_b;
+      target.dram.b_release_cycle = 0;
+      target.dram.b_held_cycle = 0;
+      push_job(other, frame.jobs[other]);
+      push_job(engine, job);
+      idle_cycle = access_cycle;
+      do begin
+        apb_read(engine, RegStatus, status);
+        if (!status[0]) idle_cycle = access_cycle;
+      end while (!status[0]);
+      busy_cycle = access_cycle;
+      while (target.sink.held_cycle == 0 || target.dram.b_held_cycle == 0) @(bench.tick);
+      end_cycle = bench.cycle + 6 + (stops ? -offset : 0);
+      target.sink.release_cycle = end_cycle;
+      target.dram.b_release_cycle = end_cycle;
+      while (bench.cycle + 3 < end_cycle + offset) @(bench.tick);
+      abort_write(engine, job.tag);
+      abort_cycle = access_cycle;
+
+      if (!stops) begin
+        apb_read(engine, RegIntStatus, status);
+        if (status[6:0] != ((1 << IntDone) | (1 << IntAbortDone))) begin
+          tb_fail($sformatf("%s: INT_STATUS 0x%08h read at E+%0d, expected done and abort-done",
+                            name, status, access_cycle - end_cycle));
+        end
+        apb_read_check(engine, RegAbortInfo, {16'h0, 16'(job.tag)});
+      end
+
+      // The edges at the ports
+      while (job.records.size() == 0 || target.dram.b_cycles.size() <= last_b) @(bench.tick);
+      target.sink.hold_beat = -1;
+      target.dram.b_hold_index = -1;
+      if (job.records[0].last_cycle != end_cycle || target.dram.b_cycles[last_b] != end_cycle ||
+          abort_cycle != end_cycle + offset) begin
+        tb_fail($sformatf(
+                "%s: last beat on edge %0d, last B on %0d and ABORT on %0d, meant %0d and %0d",
+                name,
+                job.records[0].last_cycle,
+                target.dram.b_cycles[last_b],
+                abort_cycle,
+                end_cycle,
+                end_cycle + offset
+                ));
+      end
+
+      if (stops) begin
+        job.aborted = 1;
+        wait_abort_done(engine, job.tag, 1);
+        apb_read(engine, RegIntStatus, status);
+        if (status[IntDone]) tb_fail($sformatf("%s: done raised for an aborted job", name));
+        apb_read_check(engine, RegDoneInfo, done_before);
+        apb_read_check(engine, RegCycles, cycles_before);
+      end else begin
+        apb_read(engine, RegDoneInfo, data);
+        if (data[15:0] != job.tag) begin
+          tb_fail($sformatf("%s: DONE_INFO 0x%08h does not name job %0d", name, data, job.tag));
+          job.aborted = 1;
+        end
+        apb_read(engine, RegCycles, data);
+        if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 2 - idle_cycle) begin
+          tb_fail($sformatf("%s: CYCLES %0d, the ports give %0d to %0d", name, data,
+                            end_cycle - busy_cycle + 1, end_cycle + 2 - idle_cycle));
+        end
+        wait_abort_done(engine, job.tag, 0);
+      end
+      finish_frame(frame);
+      apb_read_check(engine, RegStatus, 0);
+
+      // The other engine saw nothing of it
+      apb_read_check(other, RegAbortInfo, other_abort);
+      apb_read_check(other, RegIntStatus, 1 << IntDone);
+      apb_read_check(other, RegDoneInfo, {16'h0, 16'(frame.jobs[other].tag)});
+      apb_write(engine, RegIntEnable, 0);
+      $display("%s: %s", name, stops ? "job stopped" : "job completed");
+    endtask
+
+    task test_abort_job_end();
+      int offsets[4] = '{-1, 0, 1, 2};
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e);
+      foreach (offsets[i]) begin
+        abort_at_end(0, offsets[i]);
+        abort_at_end(1, offsets[i]);
+      end
     endtask
 
     // irq_o a few cycles after the last register access, once it has settled

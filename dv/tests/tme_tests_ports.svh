@@ -1,0 +1,207 @@
+// Rules seen at the ports: an abort against a job's end
+
+// Hold the last record beat and the last B of a one-CTU job until both wait at the ports
+task hold_job_end(tme_job job);
+  sink.hold_beat = TbCfg.RecordBeats - 1;
+  sink.release_cycle = 0;
+  sink.held_cycle = 0;
+  dram.b_hold_index = dram.b_cycles.size() + job.block_rows() - 1;
+  dram.b_release_cycle = 0;
+  dram.b_held_cycle = 0;
+endtask
+
+task release_job_end();
+  sink.hold_beat = -1;
+  dram.b_hold_index = -1;
+endtask
+
+// Poll STATUS after a push until the job runs. The job started on an edge from idle_cycle to
+// busy_cycle - 1, the access edges of the last read that saw the block idle and the first that
+// saw it busy.
+task wait_busy(tme_job job, output longint idle_cycle, output longint busy_cycle);
+  logic [31:0] status;
+  idle_cycle = access_cycle;
+  for (int n = 0; n < 1000; n++) begin
+    apb_read(RegStatus, status);
+    if (status[0]) begin
+      busy_cycle = access_cycle;
+      if (status[31:16] != job.tag) begin
+        tb_fail($sformatf("STATUS 0x%08h names another job than %0d", status, job.tag));
+      end
+      return;
+    end
+    idle_cycle = access_cycle;
+  end
+  busy_cycle = access_cycle;
+  tb_fail($sformatf("STATUS.busy never rose for job %0d", job.tag));
+endtask
+
+// The queued job once it runs: STATUS and SHADOW name it, and it runs whole
+task check_next_job(tme_job next);
+  logic [31:0] status;
+  for (int n = 0; n < 1000; n++) begin
+    apb_read(RegStatus, status);
+    if (status[0]) break;
+  end
+  if (!status[0] || status[31:16] != next.tag || status[4:2] != 0) begin
+    tb_fail($sformatf("STATUS 0x%08h, expected job %0d running and the queue empty", status,
+                      next.tag));
+  end
+  apb_read_check(RegShadow + 'h00, next.size_word());
+  apb_read_check(RegShadow + 'h04, next.ctrl_word());
+  finish_job(next);
+  if (next.records.size() != next.ctus()) begin
+    tb_fail($sformatf("queued job %0d sent %0d of %0d records", next.tag, next.records.size(),
+                      next.ctus()));
+  end
+  apb_read_check(RegDoneInfo, {16'(tme_model_marked_count()), 16'(next.tag)});
+endtask
+
+// An ABORT write whose access phase completes offset edges after the edge E that takes both the
+// last record beat and the last B of a one-CTU job. From E on the job has ended and the abort
+// stops nothing. With queued set a second job waits behind it.
+task abort_at_end(int offset, bit queued);
+  tme_job job;
+  tme_job next;
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] done_before;
+  logic [31:0] cycles_before;
+  logic [31:0] budget_info;
+  longint idle_cycle;
+  longint busy_cycle;
+  longint end_cycle;
+  longint abort_cycle;
+  int unsigned last_b;
+  bit stops = offset < 0;
+  string name = $sformatf("abort at E%s%0d%s", offset < 0 ? "" : "+", offset,
+                          queued ? ", job queued" : "");
+
+  apb_write(RegIntStatus, 32'h7F);
+  apb_write(RegIntEnable, (1 << IntDone) | (1 << IntAbortDone));
+  apb_read(RegDoneInfo, done_before);
+  apb_read(RegCycles, cycles_before);
+  job = new_job(64, 64);
+  fill_moving(job);
+  hold_job_end(job);
+  last_b = dram.b_hold_index;
+  push_job(job);
+  wait_busy(job, idle_cycle, busy_cycle);
+  if (queued) begin
+    next = new_job(128, 64);
+    fill_moving(next);
+    push_job(next);
+  end
+
+  // Both ends wait, then E is set a few edges ahead
+  for (int n = 0; sink.held_cycle == 0 || dram.b_held_cycle == 0; n++) begin
+    if (n == 200_000) begin
+      tb_fail($sformatf("%s: the last beat (edge %0d) and the last B (edge %0d) never both waited",
+                        name, sink.held_cycle, dram.b_held_cycle));
+      release_job_end();
+      job.aborted = 1;
+      finish_job(queued ? next : job);
+      return;
+    end
+    @(bench.tick);
+  end
+  if (!sink.held_tlast) tb_fail($sformatf("%s: the held beat has no TLAST", name));
+  end_cycle = bench.cycle + 6 + (stops ? -offset : 0);
+  sink.release_cycle = end_cycle;
+  dram.b_release_cycle = end_cycle;
+
+  // The requester starts the setup phase on the next edge and completes the access two later
+  while (bench.cycle + 3 < end_cycle + offset) @(bench.tick);
+  abort_write(job.tag);
+  abort_cycle = access_cycle;
+
+  // Straight after the write: a drain while E is still ahead, or abort-done and done from E on
+  if (stops && offset <= -4) begin
+    apb_read(RegStatus, status);
+    if (status[1:0] != 2'b11 || status[31:16] != job.tag) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h at E%0d, expected the job draining", name, status,
+                        access_cycle - end_cycle));
+    end
+  end
+  if (!stops) begin
+    apb_read(RegIntStatus, status);
+    if (status[6:0] != ((1 << IntDone) | (1 << IntAbortDone))) begin
+      tb_fail($sformatf("%s: INT_STATUS 0x%08h read at E+%0d, expected done and abort-done",
+                        name, status, access_cycle - end_cycle));
+    end
+    apb_read_check(RegAbortInfo, {16'h0, 16'(job.tag)});
+    if (!bench.irq) tb_fail($sformatf("%s: irq_o low with done and abort-done enabled", name));
+  end
+
+  // The edges at the ports
+  while (job.records.size() == 0 || dram.b_cycles.size() <= last_b) @(bench.tick);
+  release_job_end();
+  if (job.records[0].last_cycle != end_cycle || dram.b_cycles[last_b] != end_cycle ||
+      abort_cycle != end_cycle + offset) begin
+    tb_fail($sformatf("%s: last beat on edge %0d, last B on %0d and ABORT on %0d, meant %0d and %0d",
+                      name, job.records[0].last_cycle, dram.b_cycles[last_b], abort_cycle,
+                      end_cycle, end_cycle + offset));
+  end
+
+  if (stops) begin
+    // The abort drains and the job never completes
+    job.aborted = 1;
+    wait_abort_done(job.tag, 1);
+    apb_read(RegIntStatus, status);
+    if (status[IntDone]) tb_fail($sformatf("%s: done raised for an aborted job", name));
+    apb_read_check(RegDoneInfo, done_before);
+    apb_read_check(RegCycles, cycles_before);
+    finish_job(job);
+  end else begin
+    // Completed as any job: its DONE_INFO, CYCLES and BUDGET_INFO
+    apb_read(RegDoneInfo, data);
+    if (data[15:0] != job.tag) begin
+      tb_fail($sformatf("%s: DONE_INFO 0x%08h does not name job %0d", name, data, job.tag));
+      job.aborted = 1;
+    end
+    apb_read(RegCycles, data);
+    if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 2 - idle_cycle) begin
+      tb_fail($sformatf("%s: CYCLES %0d, the ports give %0d to %0d", name, data,
+                        end_cycle - busy_cycle + 1, end_cycle + 2 - idle_cycle));
+    end
+    apb_read(RegBudgetInfo, budget_info);
+    wait_abort_done(job.tag, 0);
+    finish_job(job);
+    if (!job.aborted) begin
+      apb_read(RegDoneInfo, data);
+      if (!queued && data != {16'(tme_model_marked_count()), 16'(job.tag)}) begin
+        tb_fail($sformatf("%s: DONE_INFO 0x%08h, the model gives %0d marked CTUs", name, data,
+                          tme_model_marked_count()));
+      end
+      if (budget_info != tme_model_budget_count()) begin
+        tb_fail($sformatf("%s: BUDGET_INFO 0x%08h, the model gives %0d", name, budget_info,
+                          tme_model_budget_count()));
+      end
+    end
+  end
+
+  // The block goes on
+  if (queued) check_next_job(next);
+  else apb_read_check(RegStatus, 0);
+  apb_read(RegIntStatus, status);
+  if (status[IntAbortDone]) tb_fail($sformatf("%s: abort-done raised again", name));
+  $display("%s: %s", name, stops ? "job stopped" : "job completed");
+endtask
+
+task test_abort_job_end();
+  int offsets[8] = '{-20, -3, -2, -1, 0, 1, 2, 3};
+  tme_job job;
+  longint idle_cycle;
+  longint busy_cycle;
+  setup_tables();
+  foreach (offsets[i]) abort_at_end(offsets[i], 0);
+  foreach (offsets[i]) abort_at_end(offsets[i], 1);
+
+  // A last job after them all
+  job = new_job(128, 64);
+  fill_moving(job);
+  push_job(job);
+  wait_busy(job, idle_cycle, busy_cycle);
+  finish_job(job);
+  apb_read_check(RegStatus, 0);
+endtask
