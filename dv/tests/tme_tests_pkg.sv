@@ -79,6 +79,7 @@ package tme_tests_pkg;
         "top_read_limit": test_read_limit();
         "top_tile_right_edge": test_tile_right_edge();
         "top_abort_job_end": test_abort_job_end();
+        "top_record_irq": test_record_irq();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();

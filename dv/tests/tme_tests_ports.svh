@@ -1,4 +1,4 @@
-// Rules seen at the ports: an abort against a job's end
+// Rules seen at the ports: an abort against a job's end and record events
 
 // Hold the last record beat and the last B of a one-CTU job until both wait at the ports
 task hold_job_end(tme_job job);
@@ -204,4 +204,190 @@ task test_abort_job_end();
   wait_busy(job, idle_cycle, busy_cycle);
   finish_job(job);
   apb_read_check(RegStatus, 0);
+endtask
+
+// Record events: a flag sets its bit only once the sink has taken the record's last beat. The
+// sink holds that beat for 200 cycles while INT_STATUS is polled and irq_o watched.
+task record_event_held(tme_job job, int unsigned event_bit);
+  logic [31:0] status;
+  longint release_at;
+  longint irq_first = -1;
+  bit watching = 1;
+  int unsigned reads = 0;
+  int unsigned early = 0;
+  string name = event_bit == IntMarked ? "marked" : "budget stop";
+
+  apb_write(RegIntStatus, 32'h7F);
+  apb_write(RegIntEnable, 32'h7F);
+  sink.hold_beat = TbCfg.RecordBeats - 1;
+  sink.release_cycle = 0;
+  sink.held_cycle = 0;
+  push_job(job);
+  fork
+    while (watching) begin
+      @(bench.tick);
+      if (bench.irq && irq_first < 0) irq_first = bench.cycle;
+    end
+  join_none
+
+  while (sink.held_cycle == 0) @(bench.tick);
+  if (!sink.held_tlast) tb_fail($sformatf("%s: the held beat has no TLAST", name));
+  release_at = sink.held_cycle + 200;
+  sink.release_cycle = release_at;
+
+  // Nothing is set while the last beat waits
+  do begin
+    apb_read(RegIntStatus, status);
+    if (access_cycle <= release_at) begin
+      reads++;
+      if (status != 0 && early++ == 0) begin
+        tb_fail($sformatf("%s: INT_STATUS 0x%08h %0d edges before the last beat was taken", name,
+                          status, release_at - access_cycle));
+      end
+    end
+  end while (access_cycle < release_at + 3);
+  if (early > 1) tb_fail($sformatf("%s: %0d more reads like it", name, early - 1));
+  if ((status & 32'h44) != (1 << event_bit)) begin
+    tb_fail($sformatf("%s: INT_STATUS 0x%08h %0d edges after the last beat was taken", name,
+                      status, access_cycle - release_at));
+  end
+  while (bench.cycle < release_at + 4) @(bench.tick);
+  watching = 0;
+  if (irq_first < 0 || irq_first <= release_at || irq_first > release_at + 4) begin
+    tb_fail($sformatf("%s: irq_o first seen high on edge %0d, the last beat was taken on %0d", name,
+                      irq_first, release_at));
+  end
+  sink.hold_beat = -1;
+  $display("%s: INT_STATUS read %0d times while the last beat waited, irq_o rose %0d edges after",
+           name, reads, irq_first - release_at);
+
+  finish_job(job);
+  if (job.records.size() != 1 || job.records[0].last_cycle != release_at) begin
+    tb_fail($sformatf("%s: the last beat was not taken on edge %0d", name, release_at));
+  end
+  if (event_bit == IntMarked ? tme_model_marked_count() != 1 : tme_model_budget_count() != 1) begin
+    tb_fail($sformatf("%s: the model gives no such record", name));
+  end
+  apb_write(RegIntStatus, 32'h7F);
+  apb_write(RegIntEnable, 0);
+endtask
+
+// With a random TREADY, every rise of irq_o (marked and budget stop enabled) must follow a
+// flagged record's last beat by one to four edges, and every flagged record must raise it. An
+// event sets its bit at most two edges after the handshake and irq_o follows the bit through a
+// register, and the testbench sees irq_o as it was just before an edge.
+task record_events_random();
+  tme_job jobs_run[2];
+  longint rises[$];
+  logic [31:0] seen[$];
+  int unsigned handled = 0;
+  int unsigned flagged = 0;
+  bit watching = 1;
+  tme_record records[$];
+
+  apb_write(RegIntStatus, 32'h7F);
+  apb_write(RegIntEnable, (1 << IntMarked) | (1 << IntBudgetStop));
+  sink.ready_pct = 35;
+  dram_busy();
+  jobs_run[0] = new_job(256, 128);
+  jobs_run[0].budget = 50;
+  jobs_run[1] = new_job(192, 128);
+  foreach (jobs_run[j]) begin
+    tme_job job = jobs_run[j];
+    fill_moving(job);
+    add_read_error(job.src_base + 10 * job.src_stride + 64 * (j + 1),
+                   job.src_base + 10 * job.src_stride + 64 * (j + 1) + 1);
+    add_read_error(job.src_base + 70 * job.src_stride, job.src_base + 70 * job.src_stride + 1);
+    push_job(job);
+  end
+  fork
+    begin
+      bit last = 0;
+      while (watching) begin
+        @(bench.tick);
+        if (bench.irq && !last) rises.push_back(bench.cycle);
+        last = bench.irq;
+      end
+    end
+  join_none
+
+  // Each rise: read the bits and clear them
+  while (jobs_run[1].records.size() < jobs_run[1].ctus() || handled < rises.size()) begin
+    if (handled < rises.size()) begin
+      logic [31:0] status;
+      apb_read(RegIntStatus, status);
+      seen.push_back(status & 32'h44);
+      apb_write(RegIntStatus, status & 32'h44);
+      handled++;
+    end else begin
+      @(bench.tick);
+    end
+  end
+  repeat (20) @(bench.tick);
+  watching = 0;
+  if (rises.size() > handled) tb_fail("irq_o rose after the last record");
+  finish_job(jobs_run[1]);
+  sink.ready_pct = 100;
+  dram_plain();
+  dram.error_ranges.delete();
+  tme_model_error_clear();
+  apb_write(RegIntEnable, 0);
+
+  // Rises against records
+  foreach (jobs_run[j]) foreach (jobs_run[j].records[r]) records.push_back(jobs_run[j].records[r]);
+  foreach (records[r]) begin
+    logic [31:0] expected = {records[r].header.budget_stop != 0, 3'b000, records[r].header.marked,
+                             2'b00};
+    int match = -1;
+    foreach (rises[i]) begin
+      if (rises[i] > records[r].last_cycle && rises[i] <= records[r].last_cycle + 4) match = i;
+    end
+    if (expected == 0) begin
+      if (match >= 0) begin
+        tb_fail($sformatf("irq_o rose on edge %0d after record (%0d,%0d) without a flag",
+                          rises[match], records[r].header.cx, records[r].header.cy));
+      end
+      continue;
+    end
+    flagged++;
+    if (match < 0) begin
+      tb_fail($sformatf("record (%0d,%0d) of job %0d taken on edge %0d with flags 0x%02h raised no interrupt",
+                        records[r].header.cx, records[r].header.cy, records[r].header.tag,
+                        records[r].last_cycle, expected));
+    end else begin
+      if (seen[match] != expected) begin
+        tb_fail($sformatf("record (%0d,%0d) of job %0d: INT_STATUS 0x%02h, its flags give 0x%02h",
+                          records[r].header.cx, records[r].header.cy, records[r].header.tag,
+                          seen[match], expected));
+      end
+      rises[match] = -100;
+    end
+  end
+  foreach (rises[i]) begin
+    if (rises[i] >= 0) tb_fail($sformatf("irq_o rose on edge %0d, not 1 to 4 edges after a flagged record's last beat",
+                                         rises[i]));
+  end
+  $display("%0d records, %0d flagged, %0d rises of irq_o", records.size(), flagged, handled);
+  if (flagged < 4) tb_fail("too few flagged records to judge");
+endtask
+
+task test_record_irq();
+  tme_job job;
+  setup_tables();
+
+  // Budget stop
+  job = new_job(64, 64);
+  job.budget = 50;
+  fill_moving(job);
+  record_event_held(job, IntBudgetStop);
+
+  // Marked by a source error
+  job = new_job(64, 64);
+  fill_moving(job);
+  add_read_error(job.src_base + 20 * job.src_stride, job.src_base + 20 * job.src_stride + 1);
+  record_event_held(job, IntMarked);
+  dram.error_ranges.delete();
+  tme_model_error_clear();
+
+  record_events_random();
 endtask
