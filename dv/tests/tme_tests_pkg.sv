@@ -80,6 +80,7 @@ package tme_tests_pkg;
         "top_tile_right_edge": test_tile_right_edge();
         "top_abort_job_end": test_abort_job_end();
         "top_record_irq": test_record_irq();
+        "top_reserved_bits": test_reserved_bits();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();

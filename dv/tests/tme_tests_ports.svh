@@ -1,4 +1,4 @@
-// Rules seen at the ports: an abort against a job's end and record events
+// Rules seen at the ports: an abort against a job's end, record events and reserved bits
 
 // Hold the last record beat and the last B of a one-CTU job until both wait at the ports
 task hold_job_end(tme_job job);
@@ -390,4 +390,160 @@ task test_record_irq();
   tme_model_error_clear();
 
   record_events_random();
+endtask
+
+// Reserved bits read as zero: every register written with all ones where it may be, and read
+// back against the fields of the register map
+task test_reserved_bits();
+  logic [31:0] data;
+  int unsigned wrong_steps = 0;
+  tme_job job;
+  tme_job rejected;
+  int unsigned staging[19] = '{
+      RegJobSize,
+      RegJobCtrl,
+      RegJobRange,
+      RegJobBudget,
+      RegSrcBase,
+      RegSrcStride,
+      RegRef0Base,
+      RegRef0Stride,
+      RegRef1Base,
+      RegRef1Stride,
+      RegQpBase,
+      RegQpStride,
+      RegFinBase,
+      RegFinStride,
+      RegFoutBase,
+      RegFoutStride,
+      RegTscale,
+      RegFme,
+      RegJobTile
+  };
+  logic [31:0] build = {
+    8'(TbCfg.SadDim),
+    8'(TbCfg.RangeY),
+    8'(TbCfg.RangeX),
+    3'b000,
+    TbCfg.SampleBits == 10,
+    TbCfg.Bi,
+    TbCfg.Amp,
+    2'(TbCfg.Lanes)
+  };
+
+  // Addresses outside the map, and nothing of the map changed by them
+  for (int unsigned a = 0; a < 'h1000; a += 4) begin
+    bit mapped = a <= RegErrInfo || (a >= RegJobSize && a <= RegJobTile) ||
+        (a >= RegShadow && a <= RegShadow + 'h48) || (a >= RegLambda && a < RegLambda + 4 * NumQp) ||
+        (a >= RegStep && a < RegStep + 64 * NumPrograms);
+    if (mapped) continue;
+    apb_write(a, '1, 1);
+    apb_read(a, data, 1);
+    if (data != 0) tb_fail($sformatf("unmapped 0x%03h read 0x%08h", a, data));
+  end
+  for (int unsigned a = RegStep; a < RegStep + 64 * NumPrograms; a += 4) apb_read_check(a, 0);
+  for (int unsigned q = 0; q < NumQp; q++) apb_read_check(RegLambda + 4 * q, 0);
+  foreach (staging[i]) apb_read_check(staging[i], 0);
+  apb_read_check(RegIntEnable, 0);
+  apb_read_check(RegIntStatus, 0);
+
+  // Microcode and lambda tables
+  for (int unsigned a = RegStep; a < RegStep + 64 * NumPrograms; a += 4) apb_write(a, '1);
+  for (int unsigned a = RegStep; a < RegStep + 64 * NumPrograms; a += 4) begin
+    logic [31:0] expected = a % 8 == 0 ? 32'h00FF_FF3F : 32'h00FF_FFFF;
+    apb_read(a, data);
+    if (data != expected && wrong_steps++ < 4) begin
+      tb_fail($sformatf("STEP word 0x%03h reads 0x%08h after all ones, expected 0x%08h", a, data,
+                        expected));
+    end
+  end
+  if (wrong_steps > 4) tb_fail($sformatf("%0d STEP words in all read back wrong", wrong_steps));
+  for (int unsigned q = 0; q < NumQp; q++) apb_write(RegLambda + 4 * q, '1);
+  for (int unsigned q = 0; q < NumQp; q++) apb_read_check(RegLambda + 4 * q, 32'h0000_FFFF);
+
+  // Staging registers and INT_ENABLE
+  foreach (staging[i]) apb_write(staging[i], '1);
+  foreach (staging[i]) apb_read_check(staging[i], ~undefined_bits(staging[i]));
+  apb_write(RegIntEnable, '1);
+  apb_read_check(RegIntEnable, 32'h0000_007F);
+  apb_write(RegIntEnable, 0);
+
+  // ABORT with nothing running, and a PUSH of the all-ones staging, which fails on its size
+  apb_write(RegAbort, '1);
+  apb_read_check(RegAbort, 0);
+  rejected = new();
+  rejected.tag = 16'hFFFF;
+  rejected.expect_reject = 1;
+  rejected.expect_reason = RejSize;
+  rejected.index = jobs.size();
+  jobs.push_back(rejected);
+  apb_write(RegPush, '1);
+  apb_read_check(RegPush, 0);
+  finish_job(rejected);
+  apb_read_check(RegAbortInfo, 32'h0000_FFFF);
+  apb_read_check(RegRejectInfo, {12'h0, 4'(RejSize), 16'hFFFF});
+  apb_read_check(RegIntStatus, (1 << IntRejected) | (1 << IntAbortDone));
+  apb_write(RegIntStatus, '1);
+  apb_read_check(RegIntStatus, 0);
+
+  // Read-only registers refuse the write and keep their values
+  apb_write(RegId, '1, 1);
+  apb_read_check(RegId, IdValue);
+  apb_write(RegBuild, '1, 1);
+  apb_read_check(RegBuild, build);
+  apb_write(RegStatus, '1, 1);
+  apb_read_check(RegStatus, 0);
+  apb_write(RegDoneInfo, '1, 1);
+  apb_read_check(RegDoneInfo, 0);
+  apb_write(RegRejectInfo, '1, 1);
+  apb_read_check(RegRejectInfo, {12'h0, 4'(RejSize), 16'hFFFF});
+  apb_write(RegAbortInfo, '1, 1);
+  apb_read_check(RegAbortInfo, 32'h0000_FFFF);
+  apb_write(RegCycles, '1, 1);
+  apb_read_check(RegCycles, 0);
+  apb_write(RegBudgetInfo, '1, 1);
+  apb_read_check(RegBudgetInfo, 0);
+  apb_write(RegErrAddr, '1, 1);
+  apb_read_check(RegErrAddr, 0);
+  apb_write(RegErrInfo, '1, 1);
+  apb_read_check(RegErrInfo, 0);
+  for (int unsigned a = RegShadow; a <= RegShadow + 'h48; a += 4) begin
+    apb_write(a, '1, 1);
+    apb_read_check(a, 0);
+  end
+
+
+  // A job staged with every undefined bit set runs as without them, and its shadow, status and
+  // statistics show none of them. A write error fills ERR_INFO.
+  write_lambda_table();
+  write_program(0, program_small());
+  job = new_job(128, 64);
+  job.metric = 0;
+  job.clip = 0;
+  fill_moving(job);
+  dram.write_error_ranges.push_back('{job.fout_base + job.fout_stride,
+                                    job.fout_base + job.fout_stride + 1, AxiRespSlverr});
+  dram.error_log.delete();
+  push_job(job, 0, 1);
+  apb_read_check(RegJobSize, job.size_word());
+  apb_read_check(RegJobCtrl, job.ctrl_word());
+  apb_read_check(RegJobRange, job.range_word());
+  apb_read_check(RegJobBudget, job.budget);
+  apb_read_check(RegFme, job.fme_word());
+  apb_read_check(RegJobTile, job.tile_word());
+  wait_running();
+  apb_read_check(RegStatus, {16'(job.tag), 16'h0001});
+  apb_read_check(RegShadow + 'h00, job.size_word());
+  apb_read_check(RegShadow + 'h04, job.ctrl_word());
+  apb_read_check(RegShadow + 'h08, job.range_word());
+  apb_read_check(RegShadow + 'h0C, job.budget);
+  apb_read_check(RegShadow + 'h44, job.fme_word());
+  apb_read_check(RegShadow + 'h48, job.tile_word());
+  finish_job(job);
+  apb_read_check(RegDoneInfo, {16'(tme_model_marked_count()), 16'(job.tag)});
+  apb_read_check(RegBudgetInfo, tme_model_budget_count());
+  check_error_capture(job, "after a write error");
+  apb_read_check(RegIntStatus, (1 << IntDone) | (1 << IntWriteError));
+  apb_read_check(RegStatus, 0);
+  dram.write_error_ranges.delete();
 endtask
