@@ -497,6 +497,9 @@ package tme_tb2_tests_pkg;
       abort_cycle = access_cycle;
 
       if (!stops) begin
+        // The read completes four edges after the write, as a read can return a register as it
+        // was when its access phase began
+        @(bench.tick);
         apb_read(engine, RegIntStatus, status);
         if (status[6:0] != ((1 << IntDone) | (1 << IntAbortDone))) begin
           tb_fail($sformatf("%s: INT_STATUS 0x%08h read at E+%0d, expected done and abort-done",
@@ -536,9 +539,9 @@ package tme_tb2_tests_pkg;
           job.aborted = 1;
         end
         apb_read(engine, RegCycles, data);
-        if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 2 - idle_cycle) begin
+        if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 3 - idle_cycle) begin
           tb_fail($sformatf("%s: CYCLES %0d, the ports give %0d to %0d", name, data,
-                            end_cycle - busy_cycle + 1, end_cycle + 2 - idle_cycle));
+                            end_cycle - busy_cycle + 1, end_cycle + 3 - idle_cycle));
         end
         wait_abort_done(engine, job.tag, 0);
       end

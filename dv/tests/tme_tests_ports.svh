@@ -15,9 +15,9 @@ task release_job_end();
   dram.b_hold_index = -1;
 endtask
 
-// Poll STATUS after a push until the job runs. The job started on an edge from idle_cycle to
-// busy_cycle - 1, the access edges of the last read that saw the block idle and the first that
-// saw it busy.
+// Poll STATUS after a push until the job runs. The job started on an edge from idle_cycle - 1
+// to busy_cycle - 1, given the access edges of the last read that saw the block idle and the
+// first that saw it busy, since a read can return a register as it was one edge earlier.
 task wait_busy(tme_job job, output longint idle_cycle, output longint busy_cycle);
   logic [31:0] status;
   idle_cycle = access_cycle;
@@ -116,7 +116,8 @@ task abort_at_end(int offset, bit queued);
   abort_cycle = access_cycle;
 
   // Straight after the write: a drain while E is still ahead, or abort-done and done from E on
-  if (stops && offset <= -4) begin
+  if (stops && offset <= -6) begin
+    @(bench.tick);
     apb_read(RegStatus, status);
     if (status[1:0] != 2'b11 || status[31:16] != job.tag) begin
       tb_fail($sformatf("%s: STATUS 0x%08h at E%0d, expected the job draining", name, status,
@@ -124,6 +125,9 @@ task abort_at_end(int offset, bit queued);
     end
   end
   if (!stops) begin
+    // A read can return a register as it was when its access phase began, so this one completes
+    // four edges after the write, which leaves room for the two edges an event may take
+    @(bench.tick);
     apb_read(RegIntStatus, status);
     if (status[6:0] != ((1 << IntDone) | (1 << IntAbortDone))) begin
       tb_fail($sformatf("%s: INT_STATUS 0x%08h read at E+%0d, expected done and abort-done",
@@ -160,9 +164,9 @@ task abort_at_end(int offset, bit queued);
       job.aborted = 1;
     end
     apb_read(RegCycles, data);
-    if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 2 - idle_cycle) begin
+    if (data < end_cycle - busy_cycle + 1 || data > end_cycle + 3 - idle_cycle) begin
       tb_fail($sformatf("%s: CYCLES %0d, the ports give %0d to %0d", name, data,
-                        end_cycle - busy_cycle + 1, end_cycle + 2 - idle_cycle));
+                        end_cycle - busy_cycle + 1, end_cycle + 3 - idle_cycle));
     end
     apb_read(RegBudgetInfo, budget_info);
     wait_abort_done(job.tag, 0);
@@ -245,7 +249,7 @@ task record_event_held(tme_job job, int unsigned event_bit);
                           status, release_at - access_cycle));
       end
     end
-  end while (access_cycle < release_at + 3);
+  end while (access_cycle < release_at + 4);
   if (early > 1) tb_fail($sformatf("%s: %0d more reads like it", name, early - 1));
   if ((status & 32'h44) != (1 << event_bit)) begin
     tb_fail($sformatf("%s: INT_STATUS 0x%08h %0d edges after the last beat was taken", name,
