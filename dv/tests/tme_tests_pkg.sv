@@ -17,6 +17,7 @@ package tme_tests_pkg;
     `include "tme_tests_tile.svh"
     `include "tme_tests_extremes.svh"
     `include "tme_tests_drain.svh"
+    `include "tme_tests_ports.svh"
 
     task run(string name);
       env_start(name);
@@ -80,6 +81,9 @@ package tme_tests_pkg;
         "top_tile_right_edge": test_tile_right_edge();
         "top_drain_bound": test_drain_bound();
         "top_drain_period": test_drain_period();
+        "top_abort_job_end": test_abort_job_end();
+        "top_record_irq": test_record_irq();
+        "top_reserved_bits": test_reserved_bits();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
