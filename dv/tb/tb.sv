@@ -36,6 +36,7 @@ module tb;
       @(posedge clk);
       bench.cycle++;
       bench.irq = irq;
+      bench.ports = port_sample();
       rst_n <= bench.rst_n;
       block_rst_n <= bench.block_rst_n;
       ->bench.tick;
@@ -130,6 +131,41 @@ module tb;
       .rec_req_i(rec_req),
       .rec_rsp_i(rec_rsp)
   );
+
+  // Sampled in the active region of the edge, before any flop or bus model updates
+  function automatic tme_port_sample_t port_sample();
+    tme_port_sample_t s;
+    s.rst_n    = dut_rst_n;
+    s.irq      = irq;
+    s.psel     = apb_req.psel;
+    s.penable  = apb_req.penable;
+    s.pwrite   = apb_req.pwrite;
+    s.pready   = apb_rsp.pready;
+    s.pslverr  = apb_rsp.pslverr;
+    s.paddr    = 32'(apb_req.paddr);
+    s.pwdata   = apb_req.pwdata;
+    s.prdata   = apb_rsp.prdata;
+    s.ar_valid = axi_req.ar_valid;
+    s.ar_ready = axi_rsp.ar_ready;
+    s.ar_addr  = axi_req.ar.addr;
+    s.r_valid  = axi_rsp.r_valid;
+    s.r_ready  = axi_req.r_ready;
+    s.r_last   = axi_rsp.r.last;
+    s.aw_valid = axi_req.aw_valid;
+    s.aw_ready = axi_rsp.aw_ready;
+    s.aw_addr  = axi_req.aw.addr;
+    s.aw_len   = axi_req.aw.len;
+    s.w_valid  = axi_req.w_valid;
+    s.w_ready  = axi_rsp.w_ready;
+    s.b_valid  = axi_rsp.b_valid;
+    s.b_ready  = axi_req.b_ready;
+    s.b_resp   = axi_rsp.b.resp;
+    s.t_valid  = rec_req.tvalid;
+    s.t_ready  = rec_rsp.tready;
+    s.t_last   = rec_req.tlast;
+    s.t_tag    = rec_req.tdata[31:16];
+    return s;
+  endfunction
 
   always @(posedge clk) begin
     if (!dut_rst_n && irq) $error("irq_o high in reset");

@@ -895,12 +895,47 @@ package tme_tb_pkg;
     bit done;
   endclass
 
-  // What the bus models and the tests share. The testbench top updates cycle and irq on every
-  // rising clock edge, applies rst_n there and then triggers tick.
+  // Port values just before a rising edge, taken by the testbench top for the tests' monitors.
+  // Only the control fields and the addresses are kept.
+  typedef struct {
+    logic rst_n;
+    logic irq;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic pready;
+    logic pslverr;
+    logic [31:0] paddr;
+    logic [31:0] pwdata;
+    logic [31:0] prdata;
+    logic ar_valid;
+    logic ar_ready;
+    logic [31:0] ar_addr;
+    logic r_valid;
+    logic r_ready;
+    logic r_last;
+    logic aw_valid;
+    logic aw_ready;
+    logic [31:0] aw_addr;
+    logic [7:0] aw_len;
+    logic w_valid;
+    logic w_ready;
+    logic b_valid;
+    logic b_ready;
+    logic [1:0] b_resp;
+    logic t_valid;
+    logic t_ready;
+    logic t_last;
+    logic [15:0] t_tag;
+  } tme_port_sample_t;
+
+  // What the bus models and the tests share. The testbench top updates cycle, irq and ports on
+  // every rising clock edge, applies rst_n there and then triggers tick.
   class tme_bench;
     event tick;
     longint cycle;
     bit irq;
+    tme_port_sample_t ports;
     bit rst_n;
     bit block_rst_n = 1'b1;
     mailbox #(tme_apb_request) apb = new();
