@@ -16,6 +16,7 @@ package tme_tests_pkg;
     `include "tme_tests_tile_measure.svh"
     `include "tme_tests_tile.svh"
     `include "tme_tests_extremes.svh"
+    `include "tme_tests_timing.svh"
 
     task run(string name);
       env_start(name);
@@ -77,6 +78,7 @@ package tme_tests_pkg;
         "top_refine_extremes": test_refine_extremes();
         "top_read_limit": test_read_limit();
         "top_tile_right_edge": test_tile_right_edge();
+        "top_spec_timing": test_spec_timing();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();

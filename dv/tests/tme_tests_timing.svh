@@ -1,0 +1,881 @@
+// Timing rules of the interface checked at the ports, edge by edge
+
+// Sample k of the monitor holds the port values just before edge k (bench.cycle k). A handshake
+// on edge k is therefore in sample k, and a register written on edge k shows from sample k + 1.
+typedef struct {
+  longint at;
+  int unsigned addr;
+  bit write;
+  logic [31:0] wdata;
+  logic [31:0] rdata;
+  bit slverr;
+} timing_access_t;
+
+event timing_tick;
+longint timing_edge;
+timing_access_t timing_accesses[$];
+longint timing_irq_edges[$];
+bit timing_irq_levels[$];
+longint timing_ar_starts[$];
+longint timing_aw_starts[$];
+longint timing_record_rises[$];
+longint timing_error_b[$];
+int unsigned timing_records[int unsigned];
+longint timing_record_edge[int unsigned];
+int unsigned timing_bursts[int unsigned];
+longint timing_burst_edge[int unsigned];
+tme_job timing_watched[$];
+int timing_reads_open;
+int timing_writes_open;
+int timing_beats_owed;
+int unsigned timing_record_beat;
+int unsigned timing_record_tag;
+logic timing_t_valid;
+logic timing_t_ready;
+longint timing_last_response;
+longint timing_last_beat;
+int unsigned timing_reset_rises;
+longint timing_ready_samples;
+longint timing_latency = -1;
+longint timing_first_read = -1;
+longint timing_record_offset = -1;
+int unsigned timing_read_delay;
+int unsigned timing_checks;
+
+task timing_monitor();
+  tme_port_sample_t now;
+  tme_port_sample_t last;
+  int unsigned field_addrs[$];
+  @(bench.tick);
+  last = bench.ports;
+  forever begin
+    @(bench.tick);
+    now = bench.ports;
+    timing_edge = bench.cycle;
+
+    // RREADY and BREADY low in reset, still low on the first edge after it, high from then on
+    if (now.rst_n !== 1'b1) begin
+      if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
+        tb_fail($sformatf("edge %0d: RREADY %b BREADY %b in reset", timing_edge, now.r_ready,
+                          now.b_ready));
+      end
+    end else if (last.rst_n !== 1'b1) begin
+      timing_reset_rises++;
+      if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
+        tb_fail($sformatf("edge %0d: RREADY %b BREADY %b before the first edge after reset",
+                          timing_edge, now.r_ready, now.b_ready));
+      end
+    end else if (now.r_ready !== 1'b1 || now.b_ready !== 1'b1) begin
+      tb_fail($sformatf("edge %0d: RREADY %b BREADY %b with rst_ni high since edge %0d",
+                        timing_edge, now.r_ready, now.b_ready, timing_edge - 1));
+    end else begin
+      timing_ready_samples++;
+    end
+
+    // Interrupt line, logged by the edge that changed it
+    if (now.irq !== last.irq) begin
+      timing_irq_edges.push_back(timing_edge - 1);
+      timing_irq_levels.push_back(now.irq === 1'b1);
+    end
+
+    if (now.rst_n === 1'b1) begin
+      if (now.psel && now.penable && now.pready) begin
+        timing_accesses.push_back('{timing_edge, now.paddr, now.pwrite, now.pwdata, now.prdata,
+                                    now.pslverr});
+      end
+
+      // A burst starts where a valid is high that is not an offer held from the sample before
+      if (now.ar_valid && !(last.ar_valid && !last.ar_ready)) timing_ar_starts.push_back(timing_edge);
+      if (now.aw_valid && !(last.aw_valid && !last.aw_ready)) timing_aw_starts.push_back(timing_edge);
+      if (now.t_valid && !last.t_valid && timing_record_beat == 0) begin
+        timing_record_rises.push_back(timing_edge);
+      end
+
+      // Handshakes
+      if (now.ar_valid && now.ar_ready) timing_reads_open++;
+      if (now.r_valid && now.r_ready) begin
+        timing_last_response = timing_edge;
+        if (now.r_last) timing_reads_open--;
+      end
+      if (now.aw_valid && now.aw_ready) begin
+        timing_writes_open++;
+        timing_beats_owed += int'(now.aw_len) + 1;
+        field_addrs.push_back(now.aw_addr);
+      end
+      if (now.w_valid && now.w_ready) timing_beats_owed--;
+      if (now.b_valid && now.b_ready) begin
+        int unsigned addr = field_addrs.size() > 0 ? field_addrs.pop_front() : 0;
+        timing_last_response = timing_edge;
+        timing_writes_open--;
+        if (now.b_resp != AxiRespOkay) timing_error_b.push_back(timing_edge);
+        foreach (timing_watched[i]) begin
+          tme_job job = timing_watched[i];
+          if (addr >= job.fout_base && addr < job.fout_base + job.block_rows() * job.fout_stride)
+          begin
+            timing_bursts[job.tag] = timing_count(timing_bursts, job.tag) + 1;
+            timing_burst_edge[job.tag] = timing_edge;
+          end
+        end
+      end
+      if (now.t_valid && now.t_ready) begin
+        if (timing_record_beat == 0) timing_record_tag = now.t_tag;
+        timing_last_beat = timing_edge;
+        timing_record_beat++;
+        if (timing_record_beat == TbCfg.RecordBeats) begin
+          timing_record_beat = 0;
+          timing_records[timing_record_tag] = timing_count(timing_records, timing_record_tag) + 1;
+          timing_record_edge[timing_record_tag] = timing_edge;
+        end
+      end
+    end else begin
+      timing_reads_open = 0;
+      timing_writes_open = 0;
+      timing_beats_owed = 0;
+      timing_record_beat = 0;
+      field_addrs.delete();
+    end
+    timing_t_valid = now.t_valid;
+    timing_t_ready = now.t_ready;
+    last = now;
+    ->timing_tick;
+  end
+endtask
+
+function int unsigned timing_count(const ref int unsigned counts[int unsigned], int unsigned tag);
+  return counts.exists(tag) ? counts[tag] : 0;
+endfunction
+
+// The environment's APB tasks return on the tick of the completing edge, which may run ahead
+// of the monitor's sample of that edge
+task timing_sync();
+  while (timing_edge < bench.cycle) @(timing_tick);
+endtask
+
+task timing_wait(longint target);
+  timing_sync();
+  while (timing_edge < target) @(timing_tick);
+endtask
+
+// Level of irq_o in sample k
+function bit timing_irq_at(longint sample);
+  bit level = 0;
+  foreach (timing_irq_edges[i]) begin
+    if (timing_irq_edges[i] < sample) level = timing_irq_levels[i];
+  end
+  return level;
+endfunction
+
+// irq_o changes to level on edge e and on no other edge from first to e
+task timing_irq_on(longint target, bit level, string what, longint first = -1);
+  timing_wait(target + 1);
+  timing_checks++;
+  if (timing_irq_at(target) == level || timing_irq_at(target + 1) != level) begin
+    tb_fail($sformatf("%s completes on edge %0d: irq_o should change to %0b on it, is %0b before and %0b after",
+                      what, target, level, timing_irq_at(target), timing_irq_at(target + 1)));
+  end
+  foreach (timing_irq_edges[i]) begin
+    if (first >= 0 && timing_irq_edges[i] >= first && timing_irq_edges[i] < target) begin
+      tb_fail($sformatf("%s: irq_o changed on edge %0d, before edge %0d", what, timing_irq_edges[i],
+                        target));
+    end
+  end
+endtask
+
+// irq_o stays at its level from edge first to edge last
+task timing_irq_still(longint first, longint last, string what);
+  timing_wait(last + 1);
+  timing_checks++;
+  foreach (timing_irq_edges[i]) begin
+    if (timing_irq_edges[i] >= first && timing_irq_edges[i] <= last) begin
+      tb_fail($sformatf("%s: irq_o changed on edge %0d", what, timing_irq_edges[i]));
+    end
+  end
+endtask
+
+// Edge from first to last on which irq_o rises, or -1
+task timing_irq_rise(longint first, longint last, string what, output longint rise);
+  timing_wait(last + 1);
+  timing_checks++;
+  rise = -1;
+  if (timing_irq_at(first)) begin
+    tb_fail($sformatf("%s: irq_o already high before edge %0d", what, first));
+    return;
+  end
+  foreach (timing_irq_edges[i]) begin
+    if (timing_irq_edges[i] >= first && timing_irq_edges[i] <= last && timing_irq_levels[i] &&
+        rise < 0) begin
+      rise = timing_irq_edges[i];
+    end
+  end
+  if (rise < 0) tb_fail($sformatf("%s: irq_o did not rise from edge %0d to edge %0d", what, first, last));
+endtask
+
+// APB requests given to the model at once complete three edges apart, because the model starts
+// a setup phase on the edge after it takes a request. Writes are mirrored to the model.
+task timing_send(tme_apb_request requests[$], output longint edges[$]);
+  int unsigned first;
+  timing_sync();
+  first = timing_accesses.size();
+  foreach (requests[i]) bench.apb.put(requests[i]);
+  while (!requests[requests.size()-1].done || timing_accesses.size() < first + requests.size()) begin
+    @(timing_tick);
+  end
+  edges.delete();
+  foreach (requests[i]) begin
+    timing_access_t access = timing_accesses[first+i];
+    if (access.addr != requests[i].addr || access.write != requests[i].write) begin
+      $fatal(1, "APB monitor out of step with the requests at edge %0d", access.at);
+    end
+    edges.push_back(access.at);
+    if (requests[i].write) begin
+      tme_model_apb_write(requests[i].addr, requests[i].wdata);
+      if (requests[i].slverr) tme_model_apb_refused();
+    end
+  end
+endtask
+
+function tme_apb_request timing_request(bit write, int unsigned addr, logic [31:0] wdata = '0);
+  tme_apb_request request = new();
+  request.write = write;
+  request.addr  = addr;
+  request.wdata = wdata;
+  return request;
+endfunction
+
+// One access completing on edge e, so given to the model on edge e - 3
+task timing_at(longint target, bit write, int unsigned addr, logic [31:0] wdata,
+               output logic [31:0] rdata, output bit slverr);
+  longint edges[$];
+  timing_sync();
+  if (timing_edge > target - 3) begin
+    tb_fail($sformatf("APB access to 0x%03h cannot complete on edge %0d, edge %0d has passed",
+                      addr, target, timing_edge));
+  end
+  timing_wait(target - 3);
+  timing_send('{timing_request(write, addr, wdata)}, edges);
+  rdata  = timing_accesses[$].rdata;
+  slverr = timing_accesses[$].slverr;
+  if (edges[0] != target) begin
+    tb_fail($sformatf("APB access to 0x%03h completed on edge %0d, the check needs edge %0d", addr,
+                      edges[0], target));
+  end
+endtask
+
+// A write, and a read that shows the register as the second edge after the write left it
+task timing_write_read(int unsigned write_addr, logic [31:0] wdata, int unsigned read_addr,
+                       output longint edges[$]);
+  logic [31:0] rdata;
+  bit slverr;
+  if (timing_read_delay == 1) begin
+    timing_send('{timing_request(1, write_addr, wdata), timing_request(0, read_addr)}, edges);
+  end else begin
+    timing_send('{timing_request(1, write_addr, wdata)}, edges);
+    timing_at(edges[0] + 4, 0, read_addr, '0, rdata, slverr);
+    edges.push_back(edges[0] + 4);
+  end
+endtask
+
+// Completion edge of the last access to an address
+function longint timing_last_access(int unsigned addr, bit write);
+  for (int i = timing_accesses.size() - 1; i >= 0; i--) begin
+    if (timing_accesses[i].addr == addr && timing_accesses[i].write == write) begin
+      return timing_accesses[i].at;
+    end
+  end
+  return -1;
+endfunction
+
+// Register value check with a named edge
+function void timing_expect(string what, logic [31:0] seen, logic [31:0] expected,
+                            logic [31:0] mask = '1);
+  timing_checks++;
+  if ((seen & mask) != (expected & mask)) begin
+    tb_fail($sformatf("%s: 0x%08h, expected 0x%08h (mask 0x%08h)", what, seen, expected, mask));
+  end
+endfunction
+
+task timing_push(tme_job job, output longint push_edge);
+  timing_watched.push_back(job);
+  push_job(job);
+  timing_sync();
+  push_edge = timing_last_access(RegPush, 1);
+endtask
+
+task timing_clear_status();
+  apb_write(RegIntStatus, 32'h7F);
+endtask
+
+// The end of a job is the later of its last record's last beat and its last field write
+// response. The info register is read so that it shows the register as edge end + 2 left it,
+// once the read delay is known.
+task timing_job_end(tme_job job, int unsigned info_addr, logic [31:0] expected, logic [31:0] mask,
+                    output longint end_edge, output longint done_edge);
+  int unsigned bursts = job.tile_count() * job.block_rows();
+  logic [31:0] data;
+  bit slverr;
+  while (timing_count(timing_records, job.tag) < job.ctus() ||
+         timing_count(timing_bursts, job.tag) < bursts) begin
+    @(timing_tick);
+  end
+  end_edge = timing_record_edge[job.tag] > timing_burst_edge[job.tag] ?
+      timing_record_edge[job.tag] : timing_burst_edge[job.tag];
+  if (timing_read_delay > 0) begin
+    timing_at(end_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
+    timing_expect($sformatf("job %0d ends on edge %0d, register 0x%03h on edge %0d", job.tag,
+                            end_edge, info_addr, end_edge + 2), data, expected, mask);
+  end
+  timing_irq_rise(end_edge, end_edge + 2, $sformatf("done of job %0d", job.tag), done_edge);
+  $display("job %0d: ends on edge %0d, done on edge %0d", job.tag, end_edge, done_edge);
+endtask
+
+// Start edge of a job that has completed: CYCLES counts the edges after the start up to and
+// including the one that set done, which irq_o shows
+task timing_start_of(tme_job job, longint done_edge, output longint start_edge);
+  logic [31:0] cycles;
+  apb_read(RegCycles, cycles);
+  start_edge = done_edge - longint'(cycles);
+  $display("job %0d: started on edge %0d, done on edge %0d", job.tag, start_edge, done_edge);
+endtask
+
+// STEP reads that complete after the head edge and by edge last
+function int unsigned timing_step_reads(longint head, longint last);
+  int unsigned count = 0;
+  foreach (timing_accesses[i]) begin
+    if (!timing_accesses[i].write && timing_accesses[i].addr >= RegStep &&
+        timing_accesses[i].addr < RegStep + 'h400 && timing_accesses[i].at > head &&
+        timing_accesses[i].at <= last) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Last edge on which validation may end for a job that reached the head on edge head: the
+// latest edge v with v <= head + 22 + (STEP reads completed after head and by v). A STEP read
+// takes the microcode store in its access phase, the cycle before the edge that completes it.
+function longint timing_validation_limit(longint head);
+  longint limit = head + 22;
+  for (longint v = head + 22; v <= head + 22 + timing_step_reads(head, v) + 3; v++) begin
+    if (v <= head + 22 + timing_step_reads(head, v)) limit = v;
+  end
+  return limit;
+endfunction
+
+// Start edge against validation: the job starts when its validation ends, or on the edge free
+// (the second after the job ahead set done) if that is later
+function void timing_check_start(tme_job job, longint start, longint head, longint free);
+  longint limit = timing_validation_limit(head);
+  longint low = free > head ? free : head;
+  longint high = free > limit ? free : limit;
+  timing_checks++;
+  if (start < low || start > high) begin
+    tb_fail($sformatf(
+            "job %0d reached the head on edge %0d (engine free from edge %0d, %0d STEP reads): started on edge %0d, expected %0d to %0d",
+            job.tag, head, free, timing_step_reads(head, start), start, low, high));
+  end
+endfunction
+
+// Batch of STEP reads given to the model at once, checked against what was written
+task timing_step_burst(int unsigned count);
+  tme_apb_request requests[$];
+  longint edges[$];
+  tme_program steps = program_small();
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned word = (i % 2) ? 128 + i : i % 4;
+    requests.push_back(timing_request(0, RegStep + 4 * word));
+  end
+  timing_send(requests, edges);
+  foreach (requests[i]) begin
+    int unsigned word = (requests[i].addr - RegStep) / 4;
+    logic [31:0] expected = 0;
+    if (word < 2 * steps.size()) begin
+      expected = word[0] ? steps[word/2].high_word() : steps[word/2].low_word();
+    end
+    if (requests[i].slverr) tb_fail($sformatf("STEP read 0x%03h answered PSLVERR", requests[i].addr));
+    timing_expect($sformatf("STEP word 0x%03h", requests[i].addr), requests[i].rdata, expected);
+  end
+endtask
+
+// Unaligned addresses are outside the map
+task timing_unaligned();
+  logic [31:0] data;
+  logic [31:0] held;
+  int unsigned words[$] = '{
+      RegIntEnable,
+      RegJobSize,
+      RegJobBudget,
+      RegSrcBase,
+      RegTscale,
+      RegLambda,
+      RegLambda + 4 * 30,
+      RegLambda + 4 * MaxQp,
+      RegStep,
+      RegStep + 4 * 3,
+      RegStep + 64 * 15 + 8 * 7 + 4
+  };
+  int unsigned fixed[$] = '{RegId, RegBuild, RegStatus, RegRejectInfo};
+  apb_write(RegIntEnable, (1 << IntDone) | (1 << IntWriteError));
+  apb_write(RegJobSize, 32'h0080_0140);
+  apb_write(RegJobBudget, 32'h0001_2345);
+  apb_write(RegSrcBase, 32'h0012_3440);
+  apb_write(RegTscale, 32'hFF00_0180);
+  foreach (words[i]) begin
+    for (int unsigned low = 1; low < 4; low++) begin
+      apb_read(words[i], held);
+      apb_write(words[i] + low, ~held, 1);
+      apb_read(words[i] + low, data, 1);
+      timing_expect($sformatf("read of 0x%03h", words[i] + low), data, 0);
+      apb_read(words[i], data);
+      timing_expect($sformatf("0x%03h after a write to 0x%03h", words[i], words[i] + low), data,
+                    held);
+    end
+  end
+  foreach (fixed[i]) begin
+    for (int unsigned low = 1; low < 4; low++) begin
+      apb_read(fixed[i] + low, data, 1);
+      timing_expect($sformatf("read of 0x%03h", fixed[i] + low), data, 0);
+    end
+  end
+
+  // No push, no abort, and no clear through an unaligned PUSH, ABORT or INT_STATUS
+  for (int unsigned low = 1; low < 4; low++) begin
+    apb_write(RegPush + low, 1, 1);
+    apb_write(RegAbort + low, 16'h0A00 + low, 1);
+  end
+  apb_read_check(RegStatus, 0);
+  apb_read_check(RegIntStatus, 0);
+  apb_read_check(RegAbortInfo, 0);
+  apb_write(RegAbort, 16'h0A00);
+  for (int unsigned low = 1; low < 4; low++) apb_write(RegIntStatus + low, 32'hFFFF_FFFF, 1);
+  apb_read_check(RegIntStatus, 1 << IntAbortDone);
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+  apb_read_check(RegIntStatus, 0);
+endtask
+
+// irq_o against INT_STATUS and INT_ENABLE, with an ABORT that stops nothing as the event. The
+// event sets abort-done on the edge that completes the write, so irq_o must rise on that edge.
+task timing_interrupt_lines();
+  longint edges[$];
+  longint first;
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntEnable, 1 << IntAbortDone)}, edges);
+  timing_irq_still(first, edges[0] + 1, "INT_ENABLE set with INT_STATUS clear");
+
+  // Set by the event; ABORT_INFO and INT_STATUS are read right behind the write
+  first = timing_edge;
+  timing_send('{
+              timing_request(1, RegAbort, 32'h0B11),
+              timing_request(0, RegAbortInfo),
+              timing_request(0, RegIntStatus)
+              }, edges);
+  timing_irq_on(edges[0], 1, "ABORT write stopping nothing", first);
+  timing_expect($sformatf("ABORT_INFO on edge %0d", edges[1] - 1), timing_accesses[$-1].rdata,
+                32'h0000_0B11);
+  timing_expect($sformatf("INT_STATUS on edge %0d", edges[2] - 1), timing_accesses[$].rdata,
+                1 << IntAbortDone);
+
+  // Cleared by a write of one
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntStatus, 1 << IntAbortDone)}, edges);
+  timing_irq_on(edges[0], 0, "INT_STATUS clear of abort-done", first);
+
+  // Disabled: the event sets the bit and irq_o stays low
+  first = timing_edge;
+  timing_send('{
+              timing_request(1, RegIntEnable, 0),
+              timing_request(1, RegAbort, 32'h0B22),
+              timing_request(0, RegIntStatus)
+              }, edges);
+  timing_irq_still(first, edges[2] + 1, "abort-done set with INT_ENABLE clear");
+  timing_expect("INT_STATUS with abort-done disabled", timing_accesses[$].rdata, 1 << IntAbortDone);
+
+  // Enabled and disabled over the set bit
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntEnable, 1 << IntAbortDone)}, edges);
+  timing_irq_on(edges[0], 1, "INT_ENABLE set over a set bit", first);
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntEnable, 1 << IntWriteError)}, edges);
+  timing_irq_on(edges[0], 0, "INT_ENABLE cleared over a set bit", first);
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntEnable, 32'h7F)}, edges);
+  timing_irq_on(edges[0], 1, "INT_ENABLE set again", first);
+  first = timing_edge;
+  timing_send('{timing_request(1, RegIntStatus, 32'h7F)}, edges);
+  timing_irq_on(edges[0], 0, "INT_STATUS cleared with every bit enabled", first);
+  apb_write(RegIntEnable, 0);
+endtask
+
+// A job pushed into an empty queue with the engine idle. STATUS is read so that it shows the
+// state that the last edge of validation left, and must show the job running. Until the read
+// delay is known, the read is placed on the edge after the expected start instead.
+task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint latency);
+  tme_job job = new_job(64, 64);
+  longint push_edge;
+  longint end_edge;
+  longint done_edge;
+  longint start_edge;
+  longint limit;
+  longint read_edge;
+  logic [31:0] status;
+  logic [31:0] expected;
+  bit slverr;
+  bit busy;
+  fill_moving(job);
+  apb_write(RegIntEnable, 1 << IntDone);
+  timing_push(job, push_edge);
+  if (steps > 0) timing_step_burst(steps);
+  limit = timing_validation_limit(push_edge);
+  if (timing_read_delay > 0) read_edge = limit + timing_read_delay;
+  else read_edge = push_edge + (timing_latency >= 0 ? timing_latency + 1 : 23);
+  timing_at(read_edge, 0, RegStatus, '0, status, slverr);
+  busy = status[0] && status[31:16] == job.tag;
+
+  expected = info_addr == RegDoneInfo ? {16'h0, 16'(job.tag)} : 1 << IntDone;
+  timing_job_end(job, info_addr, expected, '1, end_edge, done_edge);
+  timing_start_of(job, done_edge, start_edge);
+  timing_check_start(job, start_edge, push_edge, 0);
+  foreach (timing_ar_starts[i]) begin
+    if (timing_ar_starts[i] > push_edge && timing_first_read < 0) begin
+      timing_first_read = timing_ar_starts[i] - start_edge;
+    end
+    if (timing_ar_starts[i] > push_edge && timing_ar_starts[i] <= start_edge) begin
+      tb_fail($sformatf("job %0d: ARVALID rose in cycle %0d, before the start on edge %0d", job.tag,
+                        timing_ar_starts[i], start_edge));
+    end
+  end
+
+  // A read completing on edge C shows what edge C - 1 left if the slave takes PRDATA from the
+  // register in the access phase, and what edge C - 2 left if it registers PRDATA as the phase
+  // begins. A read on the edge after the start tells the two apart.
+  if (timing_read_delay == 0 && read_edge == start_edge + 1) begin
+    timing_read_delay = busy ? 1 : 2;
+    $display("APB reads show the registers as edge C - %0d left them", timing_read_delay);
+  end else begin
+    bit shown = timing_read_delay > 0 ? read_edge - timing_read_delay >= start_edge :
+        read_edge - 2 >= start_edge;
+    bit unsure = timing_read_delay == 0 && read_edge - 1 == start_edge;
+    timing_checks++;
+    if (!unsure && busy != shown) begin
+      tb_fail($sformatf("STATUS of job %0d read on edge %0d shows busy %0b, the job started on edge %0d (limit %0d, %0d STEP reads)",
+                        job.tag, read_edge, busy, start_edge, limit,
+                        timing_step_reads(push_edge, limit)));
+    end
+  end
+  latency = start_edge - push_edge;
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+  finish_job(job);
+endtask
+
+// Rejected job in an idle engine: validation ends by push + 22 (plus STEP reads), and
+// REJECT_INFO and INT_STATUS.rejected follow within two edges
+task timing_rejected_job(int unsigned steps);
+  tme_job job = new_job(64, 64);
+  longint push_edge;
+  longint limit;
+  longint rise;
+  logic [31:0] data;
+  bit slverr;
+  job.budget = 0;
+  job.expect_reject = 1;
+  job.expect_reason = RejBudget;
+  apb_write(RegIntEnable, 1 << IntRejected);
+  timing_push(job, push_edge);
+  if (steps > 0) timing_step_burst(steps);
+  limit = timing_validation_limit(push_edge) + 2;
+  timing_at(limit + timing_read_delay, 0, RegRejectInfo, '0, data, slverr);
+  timing_expect($sformatf("REJECT_INFO of job %0d on edge %0d (pushed on edge %0d)", job.tag, limit,
+                          push_edge), data, {12'h0, 4'(RejBudget), 16'(job.tag)});
+  timing_irq_rise(push_edge, limit, $sformatf("rejection of job %0d", job.tag), rise);
+  $display("job %0d: pushed on edge %0d, rejected by edge %0d (limit %0d), REJECT_INFO 0x%08h",
+           job.tag, push_edge, rise, limit, data);
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+  finish_job(job);
+endtask
+
+// One slow job, four queued behind it and a push that overflows. Each queued job reaches the
+// head when the one ahead starts, and starts two edges after the one ahead sets done.
+task timing_queue_chain();
+  tme_program slow;
+  tme_job chain[$];
+  longint push_edges[$];
+  longint edges[$];
+  longint rise;
+  longint free = 0;
+  longint previous_start = 0;
+  slow.push_back(step(SrcZero, 1, 24, 24, 0, 0, 0, 1));
+  write_program(1, slow);
+  apb_write(RegIntEnable, (1 << IntDone) | (1 << IntOverflow));
+  for (int i = 0; i < 5; i++) begin
+    tme_job job = new_job(i == 0 ? 128 : 64, 64);
+    longint push_edge;
+    job.program_index = i == 0 ? 1 : 0;
+    fill_moving(job);
+    timing_push(job, push_edge);
+    chain.push_back(job);
+    push_edges.push_back(push_edge);
+  end
+
+  // The staging set of the last job again, into a full queue; INT_STATUS is read right behind
+  timing_write_read(RegPush, 1, RegIntStatus, edges);
+  if (!timing_accesses[$-1].slverr) tb_fail("a push into a full queue was answered without PSLVERR");
+  timing_expect($sformatf("INT_STATUS on edge %0d after an overflow on edge %0d", edges[0] + 2,
+                          edges[0]), timing_accesses[$].rdata, 1 << IntOverflow, 1 << IntOverflow);
+  timing_irq_rise(edges[0], edges[0] + 2, "queue overflow", rise);
+  $display("overflow: push on edge %0d, INT_STATUS.overflow on edge %0d", edges[0], rise);
+  timing_send('{timing_request(1, RegIntStatus, 1 << IntOverflow)}, edges);
+  timing_irq_on(edges[0], 0, "INT_STATUS clear of overflow", edges[0]);
+  timing_checks++;
+  if (chain[0].records.size() == chain[0].ctus()) tb_fail("the slow job ended before the overflow");
+
+  foreach (chain[i]) begin
+    longint end_edge;
+    longint done_edge;
+    longint start_edge;
+    longint head;
+    int unsigned info_addr = (i % 2) ? RegIntStatus : RegDoneInfo;
+    logic [31:0] expected = (i % 2) ? 1 << IntDone : {16'h0, 16'(chain[i].tag)};
+    timing_job_end(chain[i], info_addr, expected, '1, end_edge, done_edge);
+    timing_start_of(chain[i], done_edge, start_edge);
+    head = (i == 0 || push_edges[i] > previous_start) ? push_edges[i] : previous_start;
+    timing_check_start(chain[i], start_edge, head, free);
+    if (i > 0 && head + 22 >= free) begin
+      tb_fail($sformatf("job %0d: the job ahead ended too soon to time the start", chain[i].tag));
+    end
+    free = done_edge + 2;
+    previous_start = start_edge;
+    timing_send('{timing_request(1, RegIntStatus, 1 << IntDone)}, edges);
+    timing_irq_on(edges[0], 0, "INT_STATUS clear of done", edges[0]);
+  end
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+  finish_job(chain[4]);
+endtask
+
+// A field write burst answered with an error; the register is read on the third edge after
+// the B handshake
+task timing_write_error(int unsigned info_addr, logic [1:0] resp);
+  tme_job job = new_job(128, 64);
+  longint push_edge;
+  longint error_edge;
+  longint rise;
+  int unsigned errors = timing_error_b.size();
+  int unsigned addr;
+  logic [31:0] data;
+  logic [31:0] expected;
+  bit slverr;
+  fill_moving(job);
+  addr = job.fout_base + 2 * job.fout_stride + 64;
+  dram.write_error_ranges.push_back('{addr, addr + 16, resp});
+  apb_write(RegIntEnable, 1 << IntWriteError);
+  timing_push(job, push_edge);
+  while (timing_error_b.size() == errors) @(timing_tick);
+  error_edge = timing_error_b[$];
+  timing_at(error_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
+  expected = info_addr == RegErrAddr ? addr : {16'(job.tag), 10'h0, resp, 3'd5, 1'b1};
+  timing_expect($sformatf("register 0x%03h on edge %0d after a B error on edge %0d", info_addr,
+                          error_edge + 2, error_edge), data, expected);
+  timing_irq_rise(error_edge, error_edge + 2, "write error", rise);
+  $display("write error: B on edge %0d, INT_STATUS on edge %0d, 0x%03h 0x%08h", error_edge, rise,
+           info_addr, data);
+  finish_job(job);
+  dram.write_error_ranges.delete();
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+endtask
+
+// ABORT aimed at one point of a job, then the drain checked at the ports
+task timing_abort(int kind);
+  string names[9] = '{
+      "on the edge after the start",
+      "two edges after the start",
+      "three edges after the start",
+      "four edges after the start",
+      "mid-search",
+      "mid-record, sink stalled",
+      "mid-record, sink ready",
+      "three edges before a record",
+      "two edges before a record"
+  };
+  tme_job job = new_job(192, 128);
+  longint push_edge;
+  longint abort_edge;
+  longint done_edge;
+  longint address_cut;
+  longint record_cut;
+  longint start_edge;
+  int unsigned held;
+  logic [31:0] data;
+  bit slverr;
+  bit exception;
+  longint edges[$];
+  fill_moving(job);
+  dram.latency_min = kind >= 6 ? 40 : 20;
+  dram.latency_max = kind >= 6 ? 40 : 90;
+  apb_write(RegIntEnable, 1 << IntAbortDone);
+  timing_push(job, push_edge);
+  start_edge = push_edge + timing_latency;
+
+  case (kind)
+    0, 1, 2, 3: timing_at(start_edge + 1 + kind, 1, RegAbort, job.tag, data, slverr);
+    4: begin
+      int unsigned count;
+      while (timing_count(timing_records, job.tag) < 1) @(timing_tick);
+      timing_wait(timing_edge + 20 + rng.below(200));
+      count = timing_ar_starts.size();
+      while (timing_ar_starts.size() < count + 3) @(timing_tick);
+      apb_write(RegAbort, job.tag);
+    end
+    5: begin
+      while (!(timing_record_tag == job.tag && timing_record_beat >= TbCfg.RecordBeats / 3)) begin
+        @(timing_tick);
+      end
+      sink.ready_pct = 0;
+      while (!(timing_t_valid && !timing_t_ready)) @(timing_tick);
+      timing_wait(timing_edge + 10);
+      apb_write(RegAbort, job.tag);
+    end
+    6: begin
+      while (!(timing_record_tag == job.tag && timing_record_beat >= TbCfg.RecordBeats / 2)) begin
+        @(timing_tick);
+      end
+      apb_write(RegAbort, job.tag);
+      foreach (timing_record_rises[i]) begin
+        if (timing_record_rises[i] > push_edge && timing_record_offset < 0) begin
+          timing_record_offset = timing_record_rises[i] - push_edge;
+        end
+      end
+    end
+
+    // The first record of the job before, at the same fixed read latency, gives the cycle in
+    // which TVALID would rise
+    default: timing_at(push_edge + timing_record_offset - 3 + (kind - 7), 1, RegAbort, job.tag, data,
+                       slverr);
+  endcase
+  abort_edge = timing_last_access(RegAbort, 1);
+  if (kind == 5) begin
+    timing_wait(abort_edge + 60);
+    sink.ready_pct = 100;
+  end
+
+  // The write on the edge after the start takes effect a cycle later, as the rule allows. The
+  // start edge comes from the probe jobs, whose start latency was measured exactly.
+  exception = abort_edge == start_edge + 1;
+  address_cut = abort_edge + 2 + exception;
+  record_cut = abort_edge + 3 + exception;
+
+  // Abort-done once every burst issued has its response and the record under way has ended
+  done_edge = -1;
+  while (done_edge < 0) begin
+    @(timing_tick);
+    foreach (timing_irq_edges[i]) begin
+      if (timing_irq_edges[i] >= abort_edge && timing_irq_levels[i]) done_edge = timing_irq_edges[i];
+    end
+    if (timing_edge > abort_edge + 200_000) begin
+      tb_fail($sformatf("no abort-done within 200,000 edges of the ABORT on edge %0d", abort_edge));
+      break;
+    end
+  end
+  timing_wait(done_edge + 200);
+
+  held = 0;
+  foreach (timing_ar_starts[i]) if (timing_ar_starts[i] > abort_edge - 8 && timing_ar_starts[i] < address_cut) held++;
+  $display("abort %s: write on edge %0d (job pushed on edge %0d), abort-done on edge %0d, %0d AR starts in the 8 cycles before the cut, %0d of %0d records",
+           names[kind], abort_edge, push_edge, done_edge, held,
+           timing_count(timing_records, job.tag), job.ctus());
+  foreach (timing_record_rises[i]) begin
+    if (timing_record_rises[i] > push_edge) $display("  record of the job rose in cycle %0d", timing_record_rises[i]);
+  end
+  timing_checks += 6;
+  foreach (timing_ar_starts[i]) begin
+    if (timing_ar_starts[i] >= address_cut) begin
+      tb_fail($sformatf("abort %s on edge %0d: a read burst starts in cycle %0d", names[kind],
+                        abort_edge, timing_ar_starts[i]));
+    end
+  end
+  foreach (timing_aw_starts[i]) begin
+    if (timing_aw_starts[i] >= address_cut) begin
+      tb_fail($sformatf("abort %s on edge %0d: a write burst starts in cycle %0d", names[kind],
+                        abort_edge, timing_aw_starts[i]));
+    end
+  end
+  foreach (timing_record_rises[i]) begin
+    if (timing_record_rises[i] >= record_cut) begin
+      tb_fail($sformatf("abort %s on edge %0d: TVALID rises for a record in cycle %0d", names[kind],
+                        abort_edge, timing_record_rises[i]));
+    end
+  end
+  if (timing_reads_open != 0 || timing_writes_open != 0 || timing_beats_owed != 0) begin
+    tb_fail($sformatf("abort %s: %0d reads, %0d writes and %0d W beats open after abort-done",
+                      names[kind], timing_reads_open, timing_writes_open, timing_beats_owed));
+  end
+  if (timing_record_beat != 0) begin
+    tb_fail($sformatf("abort %s: a record stopped after %0d beats", names[kind], timing_record_beat));
+  end
+  if (timing_last_response > done_edge || timing_last_beat > done_edge) begin
+    tb_fail($sformatf("abort %s: abort-done on edge %0d, last response on edge %0d, last beat on edge %0d",
+                      names[kind], done_edge, timing_last_response, timing_last_beat));
+  end
+
+  apb_read(RegAbortInfo, data);
+  timing_expect($sformatf("ABORT_INFO after the abort %s", names[kind]), data,
+                {15'h0, 1'b1, 16'(job.tag)});
+  apb_read_check(RegStatus, 0);
+  timing_send('{timing_request(1, RegIntStatus, 1 << IntAbortDone)}, edges);
+  timing_irq_on(edges[0], 0, "INT_STATUS clear of abort-done", edges[0]);
+  apb_write(RegIntEnable, 0);
+  job.aborted = data[16];
+  finish_job(job);
+  dram_plain(8);
+endtask
+
+task test_spec_timing();
+  longint latency[2];
+  fork
+    timing_monitor();
+  join_none
+  setup_tables();
+
+  // APB map and the interrupt line
+  timing_unaligned();
+  timing_interrupt_lines();
+
+  // Validation and done. The first jobs also measure the start latency of an idle engine and
+  // the read delay of the APB slave.
+  for (int n = 0; n < 4 && (n < 2 || timing_read_delay == 0); n++) begin
+    timing_idle_job(n % 2 ? RegIntStatus : RegDoneInfo, 0, latency[n%2]);
+    if (n > 0 && latency[0] != latency[1]) begin
+      tb_fail($sformatf("two idle starts took %0d and %0d edges, so no abort can be placed on the edge after a start",
+                        latency[0], latency[1]));
+    end
+    timing_latency = latency[n%2];
+  end
+  if (timing_read_delay == 0) begin
+    tb_fail("the read delay of the APB slave could not be measured");
+    timing_read_delay = 1;
+  end
+  $display("idle start latency %0d edges, first AR %0d cycles after the start", timing_latency,
+           timing_first_read);
+  timing_idle_job(RegDoneInfo, 8, latency[0]);
+  timing_rejected_job(0);
+  timing_rejected_job(8);
+  timing_queue_chain();
+
+  // Write errors
+  timing_write_error(RegErrAddr, AxiRespSlverr);
+  timing_write_error(RegErrInfo, AxiRespDecerr);
+
+  // Aborts through a job
+  for (int kind = 0; kind < 9; kind++) timing_abort(kind);
+
+  // Reset again, for a second rise of RREADY and BREADY
+  reset_block(6);
+  tme_model_reset();
+  timing_wait(timing_edge + 20);
+  apb_read_check(RegId, IdValue);
+  if (timing_reset_rises < 2) tb_fail($sformatf("%0d reset releases seen, expected 2", timing_reset_rises));
+  $display("timing: %0d checks, RREADY and BREADY high in %0d samples over %0d reset releases",
+           timing_checks, timing_ready_samples, timing_reset_rises);
+endtask
