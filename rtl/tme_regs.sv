@@ -24,6 +24,7 @@ module tme_regs
     input  logic        [Cfg.Lanes-1:0][           5:0] lambda_qp_i,
     output logic        [Cfg.Lanes-1:0][LambdaBits-1:0] lambda_o,
     input  logic                                        job_end_i,
+    input  logic                                        job_ended_i,
     input  logic                                        abort_done_i,
     input  logic                                        marked_i,
     input  logic                                        budget_stop_i,
@@ -41,6 +42,22 @@ module tme_regs
   localparam int unsigned NumInt = 7;
   localparam logic [31:0] IdValue = 32'h544D_4530;
   localparam logic [3:0] QueueFull = 4'(QueueDepth);
+
+  // Defined bits of the low and high word of a step, which a read returns with the rest as zero
+  localparam step_t StepFields = '{
+      reserved_hi: '0,
+      corner: '1,
+      half_h: '1,
+      half_w: '1,
+      reserved_lo: '0,
+      off_y: '1,
+      off_x: '1,
+      reserved_rate: '0,
+      rate: '1,
+      last: '1,
+      src: '1
+  };
+  localparam logic [1:0][31:0] StepWordFields = StepFields;
 
   // Word addresses, paddr[11:2]
   localparam logic [9:0] WordId = 10'h000;
@@ -397,7 +414,7 @@ module tme_regs
     end
   end
 
-  assign read_data = step_read_q ? step_data : prdata_q;
+  assign read_data = step_read_q ? (step_data & StepWordFields[index_q[0]]) : prdata_q;
 
   // Write actions
   assign table_write = access_write && (sel_q == SelLambda || sel_q == SelStep);
@@ -440,6 +457,7 @@ module tme_regs
       .abort_match_i      (abort_open_q && tag_match_q),
       .abort_tag_i        (apb_req_i.pwdata[TagBits-1:0]),
       .job_end_i          (job_end_i),
+      .job_ended_i        (job_ended_i),
       .abort_done_i       (abort_done_i),
       .fetch_valid_o      (fetch_valid),
       .fetch_addr_o       (fetch_addr),
