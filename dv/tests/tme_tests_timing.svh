@@ -11,6 +11,7 @@ typedef struct {
   bit slverr;
 } timing_access_t;
 
+// Monitor state and logs
 event timing_tick;
 longint timing_edge;
 timing_access_t timing_accesses[$];
@@ -85,8 +86,12 @@ task timing_monitor();
       end
 
       // A burst starts where a valid is high that is not an offer held from the sample before
-      if (now.ar_valid && !(last.ar_valid && !last.ar_ready)) timing_ar_starts.push_back(timing_edge);
-      if (now.aw_valid && !(last.aw_valid && !last.aw_ready)) timing_aw_starts.push_back(timing_edge);
+      if (now.ar_valid && !(last.ar_valid && !last.ar_ready)) begin
+        timing_ar_starts.push_back(timing_edge);
+      end
+      if (now.aw_valid && !(last.aw_valid && !last.aw_ready)) begin
+        timing_aw_starts.push_back(timing_edge);
+      end
       if (now.t_valid && !last.t_valid && timing_record_beat == 0) begin
         timing_record_rises.push_back(timing_edge);
       end
@@ -165,12 +170,12 @@ function bit timing_irq_at(longint sample);
   return level;
 endfunction
 
-// irq_o changes to level on edge e and on no other edge from first to e
+// irq_o changes to level on the target edge, and on no edge from first up to it
 task timing_irq_on(longint target, bit level, string what, longint first = -1);
   timing_wait(target + 1);
   timing_checks++;
   if (timing_irq_at(target) == level || timing_irq_at(target + 1) != level) begin
-    tb_fail($sformatf("%s completes on edge %0d: irq_o should change to %0b on it, is %0b before and %0b after",
+    tb_fail($sformatf("%s on edge %0d: irq_o should change to %0b there, is %0b before, %0b after",
                       what, target, level, timing_irq_at(target), timing_irq_at(target + 1)));
   end
   foreach (timing_irq_edges[i]) begin
@@ -207,7 +212,9 @@ task timing_irq_rise(longint first, longint last, string what, output longint ri
       rise = timing_irq_edges[i];
     end
   end
-  if (rise < 0) tb_fail($sformatf("%s: irq_o did not rise from edge %0d to edge %0d", what, first, last));
+  if (rise < 0) begin
+    tb_fail($sformatf("%s: irq_o did not rise from edge %0d to edge %0d", what, first, last));
+  end
 endtask
 
 // APB requests given to the model at once complete three edges apart, because the model starts
@@ -217,9 +224,7 @@ task timing_send(tme_apb_request requests[$], output longint edges[$]);
   timing_sync();
   first = timing_accesses.size();
   foreach (requests[i]) bench.apb.put(requests[i]);
-  while (!requests[requests.size()-1].done || timing_accesses.size() < first + requests.size()) begin
-    @(timing_tick);
-  end
+  while (!requests[$].done || timing_accesses.size() < first + requests.size()) @(timing_tick);
   edges.delete();
   foreach (requests[i]) begin
     timing_access_t access = timing_accesses[first+i];
@@ -242,7 +247,7 @@ function tme_apb_request timing_request(bit write, int unsigned addr, logic [31:
   return request;
 endfunction
 
-// One access completing on edge e, so given to the model on edge e - 3
+// One access completing on the target edge, given to the model three edges before it
 task timing_at(longint target, bit write, int unsigned addr, logic [31:0] wdata,
                output logic [31:0] rdata, output bit slverr);
   longint edges[$];
@@ -351,8 +356,9 @@ function int unsigned timing_step_reads(longint head, longint last);
 endfunction
 
 // Last edge on which validation may end for a job that reached the head on edge head: the
-// latest edge v with v <= head + 22 + (STEP reads completed after head and by v). A STEP read
-// takes the microcode store in its access phase, the cycle before the edge that completes it.
+// latest edge v with v <= head + 22 + (STEP reads completed after head and by v). The STEP reads
+// of these tests all end well before that edge, so it does not matter in which phase of its
+// access a read takes the microcode store.
 function longint timing_validation_limit(longint head);
   longint limit = head + 22;
   for (longint v = head + 22; v <= head + 22 + timing_step_reads(head, v) + 3; v++) begin
@@ -369,9 +375,9 @@ function void timing_check_start(tme_job job, longint start, longint head, longi
   longint high = free > limit ? free : limit;
   timing_checks++;
   if (start < low || start > high) begin
-    tb_fail($sformatf(
-            "job %0d reached the head on edge %0d (engine free from edge %0d, %0d STEP reads): started on edge %0d, expected %0d to %0d",
-            job.tag, head, free, timing_step_reads(head, start), start, low, high));
+    tb_fail($sformatf("job %0d at the head on edge %0d, free from edge %0d, %0d STEP reads: %s",
+                      job.tag, head, free, timing_step_reads(head, start),
+                      $sformatf("started on edge %0d, expected %0d to %0d", start, low, high)));
   end
 endfunction
 
@@ -391,7 +397,9 @@ task timing_step_burst(int unsigned count);
     if (word < 2 * steps.size()) begin
       expected = word[0] ? steps[word/2].high_word() : steps[word/2].low_word();
     end
-    if (requests[i].slverr) tb_fail($sformatf("STEP read 0x%03h answered PSLVERR", requests[i].addr));
+    if (requests[i].slverr) begin
+      tb_fail($sformatf("STEP read 0x%03h answered PSLVERR", requests[i].addr));
+    end
     timing_expect($sformatf("STEP word 0x%03h", requests[i].addr), requests[i].rdata, expected);
   end
 endtask
@@ -462,7 +470,8 @@ task timing_interrupt_lines();
   timing_send('{timing_request(1, RegIntEnable, 1 << IntAbortDone)}, edges);
   timing_irq_still(first, edges[0] + 1, "INT_ENABLE set with INT_STATUS clear");
 
-  // Set by the event; ABORT_INFO and INT_STATUS are read right behind the write
+  // Set by the event. ABORT_INFO and INT_STATUS are read right behind the write, which shows
+  // them as the first edge after it left them at the earliest.
   first = timing_edge;
   timing_send('{
               timing_request(1, RegAbort, 32'h0B11),
@@ -470,10 +479,10 @@ task timing_interrupt_lines();
               timing_request(0, RegIntStatus)
               }, edges);
   timing_irq_on(edges[0], 1, "ABORT write stopping nothing", first);
-  timing_expect($sformatf("ABORT_INFO on edge %0d", edges[1] - 1), timing_accesses[$-1].rdata,
-                32'h0000_0B11);
-  timing_expect($sformatf("INT_STATUS on edge %0d", edges[2] - 1), timing_accesses[$].rdata,
-                1 << IntAbortDone);
+  timing_expect($sformatf("ABORT_INFO read on edge %0d after the write on edge %0d", edges[1],
+                          edges[0]), timing_accesses[$-1].rdata, 32'h0000_0B11);
+  timing_expect($sformatf("INT_STATUS read on edge %0d after the write on edge %0d", edges[2],
+                          edges[0]), timing_accesses[$].rdata, 1 << IntAbortDone);
 
   // Cleared by a write of one
   first = timing_edge;
@@ -557,9 +566,9 @@ task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint 
     bit unsure = timing_read_delay == 0 && read_edge - 1 == start_edge;
     timing_checks++;
     if (!unsure && busy != shown) begin
-      tb_fail($sformatf("STATUS of job %0d read on edge %0d shows busy %0b, the job started on edge %0d (limit %0d, %0d STEP reads)",
-                        job.tag, read_edge, busy, start_edge, limit,
-                        timing_step_reads(push_edge, limit)));
+      tb_fail($sformatf("STATUS of job %0d read on edge %0d shows busy %0b, %s", job.tag,
+                        read_edge, busy, $sformatf("the job started on edge %0d (limit %0d)",
+                                                   start_edge, limit)));
     end
   end
   latency = start_edge - push_edge;
@@ -585,8 +594,8 @@ task timing_rejected_job(int unsigned steps);
   if (steps > 0) timing_step_burst(steps);
   limit = timing_validation_limit(push_edge) + 2;
   timing_at(limit + timing_read_delay, 0, RegRejectInfo, '0, data, slverr);
-  timing_expect($sformatf("REJECT_INFO of job %0d on edge %0d (pushed on edge %0d)", job.tag, limit,
-                          push_edge), data, {12'h0, 4'(RejBudget), 16'(job.tag)});
+  timing_expect($sformatf("REJECT_INFO of job %0d on edge %0d (pushed on edge %0d)", job.tag,
+                          limit, push_edge), data, {12'h0, 4'(RejBudget), 16'(job.tag)});
   timing_irq_rise(push_edge, limit, $sformatf("rejection of job %0d", job.tag), rise);
   $display("job %0d: pushed on edge %0d, rejected by edge %0d (limit %0d), REJECT_INFO 0x%08h",
            job.tag, push_edge, rise, limit, data);
@@ -620,7 +629,7 @@ task timing_queue_chain();
 
   // The staging set of the last job again, into a full queue; INT_STATUS is read right behind
   timing_write_read(RegPush, 1, RegIntStatus, edges);
-  if (!timing_accesses[$-1].slverr) tb_fail("a push into a full queue was answered without PSLVERR");
+  if (!timing_accesses[$-1].slverr) tb_fail("a push into a full queue came without PSLVERR");
   timing_expect($sformatf("INT_STATUS on edge %0d after an overflow on edge %0d", edges[0] + 2,
                           edges[0]), timing_accesses[$].rdata, 1 << IntOverflow, 1 << IntOverflow);
   timing_irq_rise(edges[0], edges[0] + 2, "queue overflow", rise);
@@ -654,8 +663,8 @@ task timing_queue_chain();
   finish_job(chain[4]);
 endtask
 
-// A field write burst answered with an error; the register is read on the third edge after
-// the B handshake
+// A field write burst answered with an error. The info register is read as the second edge
+// after the B handshake left it.
 task timing_write_error(int unsigned info_addr, logic [1:0] resp);
   tme_job job = new_job(128, 64);
   longint push_edge;
@@ -751,8 +760,10 @@ task timing_abort(int kind);
 
     // The first record of the job before, at the same fixed read latency, gives the cycle in
     // which TVALID would rise
-    default: timing_at(push_edge + timing_record_offset - 3 + (kind - 7), 1, RegAbort, job.tag, data,
-                       slverr);
+    default: begin
+      timing_at(push_edge + timing_record_offset - 3 + (kind - 7), 1, RegAbort, job.tag, data,
+                slverr);
+    end
   endcase
   abort_edge = timing_last_access(RegAbort, 1);
   if (kind == 5) begin
@@ -760,8 +771,8 @@ task timing_abort(int kind);
     sink.ready_pct = 100;
   end
 
-  // The write on the edge after the start takes effect a cycle later, as the rule allows. The
-  // start edge comes from the probe jobs, whose start latency was measured exactly.
+  // An ABORT completing on the edge after the start takes effect a cycle later. The start edge
+  // is the push edge plus the start latency measured on the first jobs.
   exception = abort_edge == start_edge + 1;
   address_cut = abort_edge + 2 + exception;
   record_cut = abort_edge + 3 + exception;
@@ -771,7 +782,9 @@ task timing_abort(int kind);
   while (done_edge < 0) begin
     @(timing_tick);
     foreach (timing_irq_edges[i]) begin
-      if (timing_irq_edges[i] >= abort_edge && timing_irq_levels[i]) done_edge = timing_irq_edges[i];
+      if (timing_irq_edges[i] >= abort_edge && timing_irq_levels[i]) begin
+        done_edge = timing_irq_edges[i];
+      end
     end
     if (timing_edge > abort_edge + 200_000) begin
       tb_fail($sformatf("no abort-done within 200,000 edges of the ABORT on edge %0d", abort_edge));
@@ -781,12 +794,17 @@ task timing_abort(int kind);
   timing_wait(done_edge + 200);
 
   held = 0;
-  foreach (timing_ar_starts[i]) if (timing_ar_starts[i] > abort_edge - 8 && timing_ar_starts[i] < address_cut) held++;
-  $display("abort %s: write on edge %0d (job pushed on edge %0d), abort-done on edge %0d, %0d AR starts in the 8 cycles before the cut, %0d of %0d records",
-           names[kind], abort_edge, push_edge, done_edge, held,
+  foreach (timing_ar_starts[i]) begin
+    if (timing_ar_starts[i] > abort_edge - 8 && timing_ar_starts[i] < address_cut) held++;
+  end
+  $display("abort %s: pushed on edge %0d, ABORT on edge %0d, abort-done on edge %0d", names[kind],
+           push_edge, abort_edge, done_edge);
+  $display("  %0d AR starts in the 8 cycles before the cut, %0d of %0d records", held,
            timing_count(timing_records, job.tag), job.ctus());
   foreach (timing_record_rises[i]) begin
-    if (timing_record_rises[i] > push_edge) $display("  record of the job rose in cycle %0d", timing_record_rises[i]);
+    if (timing_record_rises[i] > push_edge) begin
+      $display("  a record of the job rose in cycle %0d", timing_record_rises[i]);
+    end
   end
   timing_checks += 6;
   foreach (timing_ar_starts[i]) begin
@@ -812,10 +830,11 @@ task timing_abort(int kind);
                       names[kind], timing_reads_open, timing_writes_open, timing_beats_owed));
   end
   if (timing_record_beat != 0) begin
-    tb_fail($sformatf("abort %s: a record stopped after %0d beats", names[kind], timing_record_beat));
+    tb_fail($sformatf("abort %s: a record stopped after %0d beats", names[kind],
+                      timing_record_beat));
   end
   if (timing_last_response > done_edge || timing_last_beat > done_edge) begin
-    tb_fail($sformatf("abort %s: abort-done on edge %0d, last response on edge %0d, last beat on edge %0d",
+    tb_fail($sformatf("abort %s: abort-done on edge %0d, last response on %0d, last beat on %0d",
                       names[kind], done_edge, timing_last_response, timing_last_beat));
   end
 
@@ -847,7 +866,7 @@ task test_spec_timing();
   for (int n = 0; n < 4 && (n < 2 || timing_read_delay == 0); n++) begin
     timing_idle_job(n % 2 ? RegIntStatus : RegDoneInfo, 0, latency[n%2]);
     if (n > 0 && latency[0] != latency[1]) begin
-      tb_fail($sformatf("two idle starts took %0d and %0d edges, so no abort can be placed on the edge after a start",
+      tb_fail($sformatf("idle starts took %0d and %0d edges, so aborts cannot be placed on them",
                         latency[0], latency[1]));
     end
     timing_latency = latency[n%2];
@@ -875,7 +894,9 @@ task test_spec_timing();
   tme_model_reset();
   timing_wait(timing_edge + 20);
   apb_read_check(RegId, IdValue);
-  if (timing_reset_rises < 2) tb_fail($sformatf("%0d reset releases seen, expected 2", timing_reset_rises));
+  if (timing_reset_rises < 2) begin
+    tb_fail($sformatf("%0d reset releases seen, expected 2", timing_reset_rises));
+  end
   $display("timing: %0d checks, RREADY and BREADY high in %0d samples over %0d reset releases",
            timing_checks, timing_ready_samples, timing_reset_rises);
 endtask
