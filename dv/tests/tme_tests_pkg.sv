@@ -18,6 +18,7 @@ package tme_tests_pkg;
     `include "tme_tests_extremes.svh"
     `include "tme_tests_drain.svh"
     `include "tme_tests_ports.svh"
+    `include "tme_tests_timing.svh"
 
     task run(string name);
       env_start(name);
@@ -84,6 +85,7 @@ package tme_tests_pkg;
         "top_abort_job_end": test_abort_job_end();
         "top_record_irq": test_record_irq();
         "top_reserved_bits": test_reserved_bits();
+        "top_spec_timing": test_spec_timing();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
