@@ -158,7 +158,10 @@ yet, and a test marked failing is in the known-issues list of the README.
        Every accepted ABORT write raises abort-done, with a bit that says
        whether a job was stopped.
      - ``regs_small`` and ``regs_large`` (tag rule, abort meeting the job end,
-       abort with nothing running) and ``top_abort`` in both builds. Passing.
+       abort with nothing running), ``top_abort`` and ``top_abort_job_end`` in
+       both builds, which aim the ABORT at every edge from before to after the
+       job's last record beat and last write response, and
+       ``tile2_abort_job_end``. Passing.
 
 Review of bi-prediction and the refinement metric
 -------------------------------------------------
