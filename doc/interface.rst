@@ -473,9 +473,11 @@ ABORT_INFO is set to the tag with stopped clear and INT_STATUS.abort-done is set
 on the edge that completes the write. A write to ABORT while an abort drains is
 ignored and answered with PSLVERR. Every accepted ABORT write therefore raises
 abort-done exactly once, and the tag in the write makes sure that an abort meant
-for a job that has just ended cannot stop the next one. If the last write
-response of a job and an ABORT write with its tag meet in the same cycle, the
-job completes normally and the abort finds no running job.
+for a job that has just ended cannot stop the next one. A job has ended on the
+edge where its last record beat has been accepted and its last write response
+has arrived (see Jobs), although STATUS can show it busy for two more cycles.
+An ABORT write with its tag that completes on that edge or in those two cycles
+therefore stops nothing, and the job completes normally.
 
 An abort drains the job as follows. From the second cycle after the ABORT write
 completes, ARVALID and AWVALID do not rise for a new read or motion-field burst
