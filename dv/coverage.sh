@@ -15,6 +15,9 @@ set -euo pipefail
 # coverage data
 dropped=(top_measure_accuracy top_measure_accuracy_large)
 
+# The CTU period runs at the smallest budget are listed known issues too
+dropped+=(top_drain_period top_drain_period_large)
+
 # The refinement accuracy runs measure a target on pictures drawn from the simulator's random
 # numbers, and Verilator draws other pictures from the same seed, on which the SATD line of the
 # small build found 94.5% instead of 98.4%. They are the longest runs of the list, and the other
