@@ -57,8 +57,8 @@ task test_drain_bound();
         tb_fail($sformatf("the drain bound was checked on %0d of %0d records", jobs[i].spacings,
                           jobs[i].ctus()));
       end
-      if (b == budgets.size() - 1 && stops != 0) tb_fail("a CTU stopped above the program's need");
-      if (b < budgets.size() - 1 && stops != jobs[i].ctus()) tb_fail("a CTU ran within the budget");
+      if (b == $size(budgets) - 1 && stops != 0) tb_fail("a CTU stopped above the program's need");
+      if (b < $size(budgets) - 1 && stops != jobs[i].ctus()) tb_fail("a CTU ran within the budget");
     end
   end
 endtask
