@@ -42,14 +42,21 @@ for key, label, limit in FIGURES:
     if limit is not None and value > limit:
         problems.append(f"{label}: {value:g}")
 
-# The final check report: slack of each corner and check, then the counts
+# The final check report: slack of each corner and check, the min input reference against the
+# earliest register clock at each corner, then the counts. The reference that the layout steps
+# repaired against is shown beside the one of the final timing, and only the latter must not come
+# after the earliest register clock.
+NUMBER = r"(-?[\d.]+(?:e[-+]?\d+)?)"
 PATTERNS = {
-    r"(\w+) (setup|hold) worst slack (-?[\d.]+(?:e[-+]?\d+)?)": "slack",
+    rf"(\w+) (setup|hold|recovery|removal) worst slack {NUMBER}": "slack",
+    rf"(\w+) (layout min input reference|min input reference|earliest register clock) {NUMBER} at (\S+)": "clock",
     r"max slew violations (\d+)": "count",
     r"max capacitance violations (\d+)": "count",
     r"unrouted nets (\d+)": "count",
 }
+CHECKS = ("setup", "hold", "recovery", "removal")
 seen = set()
+clocks = {}
 for path in checks:
     with open(path) as file:
         for line in file.read().splitlines():
@@ -66,15 +73,30 @@ for path in checks:
                 seen.add(f"{corner} {check}")
                 if float(slack) < 0:
                     problems.append(f"negative {check} slack at {corner}")
+            elif kind == "clock":
+                corner, name, arrival, pin = match.groups()
+                clocks[(corner, name)] = float(arrival)
             else:
                 seen.add(pattern)
                 if int(match.group(1)) != 0:
                     problems.append(line)
 
 for corner in ("WC", "BC"):
-    for check in ("setup", "hold"):
+    for check in CHECKS:
         if checks and f"{corner} {check}" not in seen:
             problems.append(f"no {check} slack at {corner}")
+    reference = clocks.get((corner, "min input reference"))
+    earliest = clocks.get((corner, "earliest register clock"))
+    if checks and reference is None:
+        problems.append(f"no min input reference at {corner}")
+    if checks and earliest is None:
+        problems.append(f"no earliest register clock at {corner}")
+    layout = clocks.get((corner, "layout min input reference"))
+    if layout is not None and earliest is not None:
+        print(f"{corner} layout min input reference {layout - earliest:+.3f} ps from the earliest")
+    if reference is not None and earliest is not None and reference > earliest:
+        problems.append(f"min input reference {reference - earliest:.3f} ps later than the "
+                        f"earliest register clock at {corner}")
 for pattern, kind in PATTERNS.items():
     if checks and kind == "count" and pattern not in seen:
         problems.append(f"no line for {pattern.split(' (')[0]}")

@@ -55,17 +55,12 @@ if {$design eq "tme_regs"} {
 }
 
 # The SoC changes an input no sooner than 50 ps after the edge. A unit laid out alone is driven by
-# a flop of its neighbour instead, whose output cannot change before the clock has reached that
-# flop and its clock-to-Q has passed. At the fast corner the smallest tree the flow builds for a
-# unit, a BUFx24 root and a BUFx10 leaf (about 20 ps and 22 ps in their tables at the loads seen
-# on tme_seq), and the fastest DFFHQNx1 clock-to-Q (32 ps) give 74 ps, so a unit's inputs change
-# no sooner than 75 ps after the edge at that corner.
-#
-# That figure is too early at the slow corner and for a large unit, whose own tree reaches its
-# flops 200 ps to 450 ps after the edge. tme_hv then paid for hold buffers at its inputs that
-# also broke setup there. In the whole block the neighbour hangs on the same balanced tree, so a
-# unit counts the 32 ps from the clock's arrival at one of its own flops instead, at each corner.
-# Once the tree is built this is at least the 75 ps at the fast corner.
+# a flop of its neighbour instead, which hangs on the same balanced tree in the whole block, so
+# its inputs change no sooner than the earliest clock arrival at one of the unit's own registers
+# plus the fastest DFFHQNx1 clock-to-Q (32 ps). Every arrival is ideal before the clock tree, so
+# the first register serves as the reference here. syn/repair_hold.tcl moves the reference to the
+# register clock pin that the tree reaches first at each corner before its hold repair, and the
+# final checks anchor it again on the extracted wires.
 if {$design ne "" && ![string match tme_top* $design]} {
   set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
   set_input_delay -min 32 -clock clk -reference_pin $reference [all_inputs -no_clocks]
@@ -73,7 +68,11 @@ if {$design ne "" && ![string match tme_top* $design]} {
   set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
 }
 
-# The SoC asserts rst_ni asynchronously and releases it from its own reset synchronizer on this
-# clock. Its net reaches every flop and has no buffer tree before placement, so the release is
-# timed by the SoC integration and not here.
-set_false_path -from [get_ports rst_ni]
+# The SoC asserts rst_ni asynchronously and releases it on this clock with the same delays as any
+# other input, so the layouts time recovery and removal at every clear pin. Synthesis builds no
+# buffer tree for a net that reaches every flop of the block, and that one far-missed path would
+# relax the whole clock, so the release is a false path there. The flow exports RESULTS_DIR to
+# every step that reads this file, and synthesis does not.
+if {![info exists ::env(RESULTS_DIR)]} {
+  set_false_path -from [get_ports rst_ni]
+}
