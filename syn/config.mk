@@ -66,6 +66,12 @@ ifeq ($(UNIT),tme_hv)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+ifeq ($(UNIT),tme_bi)
+# Hold repair aims 10 ps past zero, because the routed wires left block_i short of hold into the
+# first block's sum registers by 2.1 ps at BC with no margin
+export HOLD_SLACK_MARGIN = 10
+endif
+
 ifeq ($(UNIT),tme_rd)
 # The macro placer set the two burst address macros side by side with their pins facing each
 # other 5 um apart, where the router left 183 violations on M4
@@ -88,6 +94,10 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:*
 # Hold repair aims 20 ps past zero, because the routed wires left input paths from rd_beat_i
 # short of hold by 0.4 ps at BC with no margin and by 7.8 ps at WC with 10 ps
 export HOLD_SLACK_MARGIN = 20
+# The tree of the tall die reached the source RAMs 174 ps and the far flops 556 ps after the edge
+# at WC, and inputs held from the earliest of them took up to 30 hold buffers, which broke setup
+# from job_i by 108 ps. The skew is bounded to 150 ps instead.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 150
 endif
 
 # tme_mvp: the macro placer put result RAMs side by side with their pins 1 um apart, and the
@@ -103,9 +113,11 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)macros_tme_mvp.tcl
 export MACRO_ROWS_HALO_X = 8
 export MACRO_ROWS_HALO_Y = 2
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
-# Hold repair before routing aims 10 ps past zero, because the routed wires took 3.4 ps of hold
-# slack at BC from a short path between the trackers' registers
-export HOLD_SLACK_MARGIN = 10
+# Hold repair before routing aims 15 ps past zero, because the routed wires took 3.4 ps of hold
+# slack at BC from a short path between the trackers' registers, and the routed tree reached the
+# earliest register 0.8 ps sooner, which left line_i short of hold into the line buffer RAM by
+# 0.3 ps with 10 ps
+export HOLD_SLACK_MARGIN = 15
 endif
 
 # tme_fme: the patch RAMs, the interpolator and the SATD are hardened blocks, laid out first. The
