@@ -422,6 +422,10 @@ package tme_tb_pkg;
     longint end_cycle;
     bit checked;
     byte unsigned field_before[];
+    // Record spacings where the drain bound applies
+    longint first_spacing = -1;
+    longint worst_spacing = -1;
+    int unsigned spacings;
 
     function int unsigned bps();
       return bit10 ? 2 : 1;
@@ -476,6 +480,21 @@ package tme_tb_pkg;
 
     function logic [31:0] range_word();
       return {8'h00, 8'(range_y), 8'h00, 8'(range_x)};
+    endfunction
+
+    function void note_spacing(longint spacing, bit first);
+      spacings++;
+      if (first) first_spacing = spacing;
+      else if (spacing > worst_spacing) worst_spacing = spacing;
+    endfunction
+
+    // Worst spacing and its excess over the budget (twice the budget for the first record)
+    function string spacing_report();
+      string later = worst_spacing < 0 ? "none" : $sformatf(
+          "at most %0d apart (budget + %0d)", worst_spacing, worst_spacing - longint'(budget));
+      return $sformatf(
+          "drain: job %0d budget %0d, %0d records checked, first %0d (2 x budget + %0d), later %s",
+          tag, budget, spacings, first_spacing, first_spacing - 2 * longint'(budget), later);
     endfunction
 
     function string describe();
@@ -848,6 +867,13 @@ package tme_tb_pkg;
     // the beats before it
     bit error_last_beat;
     int unsigned protocol_errors;
+    // Edge of every B handshake, and a B response held back: the one numbered b_hold_index in
+    // that log (-1 is off) is offered for the edge b_release_cycle, or never while that is 0.
+    // b_held_cycle is the edge on which it was first ready but held.
+    longint b_cycles[$];
+    int b_hold_index = -1;
+    longint b_release_cycle;
+    longint b_held_cycle;
 
     function void arm_timed_error(int unsigned id, int unsigned count, logic [1:0] resp,
                                   int unsigned extra_latency);
@@ -880,6 +906,13 @@ package tme_tb_pkg;
     // From this beat of each record on, ready_pct gives way to slow_ready_pct (0 is off)
     int unsigned slow_from_beat;
     int unsigned slow_ready_pct;
+    // TREADY stays low ahead of beat hold_beat of every record (-1 is off) until it rises for
+    // the edge release_cycle, or for good while that is 0. held_cycle is the edge on which the
+    // held beat was first seen offered, and held_tlast its TLAST.
+    int hold_beat = -1;
+    longint release_cycle;
+    longint held_cycle;
+    bit held_tlast;
     mailbox #(tme_record) records = new();
     int unsigned beats_received;
     int unsigned records_received;
@@ -892,15 +925,52 @@ package tme_tb_pkg;
     logic [31:0] wdata;
     logic [31:0] rdata;
     bit slverr;
+    // Edge on which the access phase completed
+    longint cycle;
     bit done;
   endclass
 
-  // What the bus models and the tests share. The testbench top updates cycle and irq on every
-  // rising clock edge, applies rst_n there and then triggers tick.
+  // Port values just before a rising edge, taken by the testbench top for the tests' monitors.
+  // Only the control fields and the addresses are kept.
+  typedef struct {
+    logic rst_n;
+    logic irq;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic pready;
+    logic pslverr;
+    logic [31:0] paddr;
+    logic [31:0] pwdata;
+    logic [31:0] prdata;
+    logic ar_valid;
+    logic ar_ready;
+    logic [31:0] ar_addr;
+    logic r_valid;
+    logic r_ready;
+    logic r_last;
+    logic aw_valid;
+    logic aw_ready;
+    logic [31:0] aw_addr;
+    logic [7:0] aw_len;
+    logic w_valid;
+    logic w_ready;
+    logic b_valid;
+    logic b_ready;
+    logic [1:0] b_resp;
+    logic t_valid;
+    logic t_ready;
+    logic t_last;
+    logic [15:0] t_tag;
+  } tme_port_sample_t;
+
+  // What the bus models and the tests share. The testbench top updates cycle, irq and ports on
+  // every rising clock edge, applies rst_n there and then triggers tick.
   class tme_bench;
     event tick;
     longint cycle;
     bit irq;
+    tme_port_sample_t ports;
     bit rst_n;
     bit block_rst_n = 1'b1;
     mailbox #(tme_apb_request) apb = new();

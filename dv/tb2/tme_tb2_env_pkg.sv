@@ -80,6 +80,8 @@ package tme_tb2_env_pkg;
     longint watchdog_limit = 3_000_000;
     bit drain_check = 1;
     logic [7:0] field_fill = 8'h5A;
+    // Edge on which the access phase of the last register access completed
+    longint access_cycle;
 
     function new();
       foreach (engines[e]) engines[e] = new(e);
@@ -101,6 +103,7 @@ package tme_tb2_env_pkg;
       while (!request.done) @(bench.tick);
       rdata  = request.rdata;
       slverr = request.slverr;
+      access_cycle = request.cycle;
     endtask
 
     task apb_write(input int unsigned engine, input int unsigned addr, input logic [31:0] data,
@@ -275,7 +278,8 @@ package tme_tb2_env_pkg;
       longint bound = longint'(job.budget) + TbCfg.DrainBound;
       longint start;
       bit applies = drain_check && engine.sink.ready_pct == 100 && engine.sink.stall_max == 0 &&
-          engine.sink.slow_from_beat == 0 && engine.dram.latency_max <= 64 &&
+          engine.sink.slow_from_beat == 0 && engine.sink.hold_beat < 0 &&
+          engine.dram.latency_max <= 64 &&
           engine.dram.ar_ready_pct == 100 && engine.dram.timed_armed.size() == 0 &&
           engine.dram.timed_fired.size() == 0;
       if (!applies) return;
@@ -287,6 +291,7 @@ package tme_tb2_env_pkg;
       end else begin
         start = job.records[job.records.size()-1].last_cycle;
       end
+      job.note_spacing(record.last_cycle - start, job.records.size() == 0);
       if (record.last_cycle - start > bound) begin
         tb_fail($sformatf(
                 "%s job %0d record %0d ended %0d cycles after %s, the bound is %0d",
@@ -570,6 +575,8 @@ package tme_tb2_env_pkg;
           repeat (4) @(bench.tick);
           $display("%s job %0d done at cycle %0d: %s, %0d records", target.name, target.jobs[i].tag,
                    bench.cycle, target.jobs[i].describe(), target.jobs[i].records.size());
+          if (target.jobs[i].spacings != 0)
+            $display("%s %s", target.name, target.jobs[i].spacing_report());
           model_check(engine, target.jobs[i], i == job.index ? frame : null);
         end
       end
