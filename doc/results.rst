@@ -27,69 +27,69 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,414
-     - 4,133
+     - 23,305
+     - 4,124
      - 6,338
      - 1
      - 8,192
    * - tme_rd
-     - 24,276
+     - 24,133
      - 4,060
      - 6,277
      - 2
      - 16,384
    * - tme_win
-     - 45,350
-     - 41,714
+     - 45,247
+     - 41,709
      - 9,253
      - 20
      - 851,968
    * - tme_hv
-     - 102,179
-     - 40,731
+     - 102,028
+     - 40,722
      - 19,935
      - 356
      - 603,008
    * - tme_sad
-     - 15,404
-     - 2,082
+     - 15,304
+     - 2,079
      - 2,274
      - 0
      - 0
    * - tme_seq
-     - 3,848
+     - 3,864
      - 530
      - 672
      - 0
      - 0
    * - tme_mvp
-     - 74,861
-     - 13,426
+     - 74,413
+     - 13,354
      - 16,820
      - 10
      - 81,920
    * - tme_fme
-     - 283,604
-     - 61,370
+     - 283,627
+     - 61,340
      - 40,094
      - 73
      - 598,016
    * - tme_out
-     - 9,468
-     - 1,489
+     - 9,408
+     - 1,488
      - 2,505
      - 0
      - 0
    * - top glue
-     - 5,155
+     - 5,159
      - 749
-     - 1,424
+     - 1,428
      - 0
      - 0
    * - Total
-     - 587,559
-     - 170,284
-     - 105,592
+     - 586,488
+     - 170,156
+     - 105,596
      - 462
      - 2,159,488
 
@@ -104,20 +104,20 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,767
-     - 4,220
+     - 24,001
+     - 4,230
      - 6,353
      - 1
      - 8,192
    * - tme_rd
-     - 24,676
-     - 4,110
+     - 24,511
+     - 4,109
      - 6,405
      - 2
      - 16,384
    * - tme_win
-     - 392,404
-     - 170,016
+     - 392,837
+     - 169,985
      - 21,289
      - 1,584
      - 2,802,688
@@ -134,45 +134,45 @@ counted together.
      - 0
      - 0
    * - tme_seq
-     - 7,809
-     - 1,069
+     - 7,833
+     - 1,072
      - 1,344
      - 0
      - 0
    * - tme_mvp
-     - 307,868
-     - 51,744
+     - 307,072
+     - 51,559
      - 72,114
      - 28
      - 229,376
    * - tme_fme
-     - 2,023,784
-     - 393,357
+     - 2,024,391
+     - 393,391
      - 271,844
      - 434
      - 1,916,928
    * - tme_bi
-     - 144,971
-     - 25,176
+     - 144,414
+     - 25,164
      - 36,608
      - 8
      - 32,768
    * - tme_out
-     - 12,765
-     - 2,005
+     - 12,724
+     - 2,001
      - 3,298
      - 0
      - 0
    * - top glue
-     - 6,915
-     - 989
-     - 1,834
+     - 6,905
+     - 988
+     - 1,838
      - 0
      - 0
    * - Total
-     - 3,284,599
-     - 777,302
-     - 474,541
+     - 3,284,328
+     - 777,114
+     - 474,545
      - 3,141
      - 6,849,024
 
@@ -186,20 +186,20 @@ counted together.
      - Macros
      - Macro bits
    * - tme_regs
-     - 23,985
-     - 4,228
+     - 23,866
+     - 4,211
      - 6,353
      - 1
      - 8,192
    * - tme_rd
-     - 24,581
-     - 4,113
+     - 24,480
+     - 4,109
      - 6,405
      - 2
      - 16,384
    * - tme_win
-     - 488,548
-     - 224,432
+     - 490,969
+     - 224,524
      - 26,072
      - 2,136
      - 3,791,872
@@ -216,45 +216,45 @@ counted together.
      - 0
      - 0
    * - tme_seq
-     - 7,771
-     - 1,066
+     - 7,683
+     - 1,062
      - 1,344
      - 0
      - 0
    * - tme_mvp
-     - 306,149
-     - 51,634
+     - 307,042
+     - 51,660
      - 72,114
      - 28
      - 229,376
    * - tme_fme
-     - 2,022,238
-     - 393,291
+     - 2,027,502
+     - 393,464
      - 271,844
      - 434
      - 1,916,928
    * - tme_bi
-     - 144,314
-     - 25,183
+     - 144,107
+     - 25,174
      - 36,692
      - 8
      - 32,768
    * - tme_out
-     - 12,510
-     - 2,002
+     - 12,582
+     - 2,004
      - 3,298
      - 0
      - 0
    * - top glue
-     - 6,906
-     - 988
-     - 1,834
+     - 6,934
+     - 990
+     - 1,838
      - 0
      - 0
    * - Total
-     - 3,390,062
-     - 844,086
-     - 480,804
+     - 3,398,225
+     - 844,348
+     - 480,808
      - 3,849
      - 8,087,808
 
@@ -271,22 +271,22 @@ estimated by fan-out.
      - Run
      - Measured by
    * - Small
-     - +136.9
-     - write data of the refinement table RAM (``tme_fme``)
-     - 587,559
-     - 178 s of CPU time, 1.8 GB
+     - +122.6
+     - APB read data register, from ``apb_req_i`` (``tme_regs``)
+     - 586,488
+     - 104 s of CPU time, 1.8 GB
      - ``make synth-small``
    * - Large
-     - +33.2
-     - part-region register of the refinement issue (``tme_fme``)
-     - 3,284,599
-     - 1,210 s of CPU time, 10.7 GB
+     - +58.6
+     - write data of the refinement table RAM (``tme_fme``)
+     - 3,284,328
+     - 749 s of CPU time, 9.2 GB
      - ``make synth-large``
    * - Tile
-     - +53.3
-     - write data of the refinement table RAM (``tme_fme``)
-     - 3,390,062
-     - 1,155 s of CPU time, 9.5 GB
+     - +27.8
+     - SATD accumulator register of the refinement tracker (``tme_fme``)
+     - 3,398,225
+     - 709 s of CPU time, 9.5 GB
      - ``make synth-tile``
    * - tme_tile2, its own logic with the engines as black boxes
      - +766.8
@@ -297,7 +297,7 @@ estimated by fan-out.
 
 Synthesis's own estimate of the layout, with the clock tree and the buffers
 that repair will add, meets the clock with 393 ps to spare in the small
-build, 264 ps in the large one and 230 ps in the tile build.
+build, 274 ps in the large one and 202 ps in the tile build.
 
 The tile build used to miss the clock before repair at three endpoints, with a
 total of -80.5 ps. Two were bits of one interpolator's vertical pass
@@ -314,12 +314,12 @@ built tme_rd's count from the grant, which drives every AR register, so
 ARREADY reached it through two nets of about 50 loads each and an adder. The
 count now takes ARREADY through its own kept copy of the AR valid, and a
 burst returns its credit a cycle after its last beat, so the R channel no
-longer reaches the count either. In this revision's runs the vertical pass
-has +264.5 ps in the small build, +250.9 ps in the large build and
-+249.7 ps in the tile build, and the count +695.8 ps in the tile build. All
-three builds meet the clock before repair, with no negative slack
-anywhere, and their worst endpoints now lie in the refinement table's write
-data and the issue unit's part-region register. Between two runs, paths whose
+longer reaches the count either. In this revision's runs the count has
++670.4 ps in the small build, +666.3 ps in the large build and +695.8 ps in
+the tile build. All three builds meet the clock before repair, with no
+negative slack anywhere. The worst endpoints lie in the APB read data of
+tme_regs (small), the refinement table's write data (large) and the SATD
+accumulators of the refinement tracker (tile). Between two runs, paths whose
 RTL did not change moved by up to about 60 ps.
 
 The SATD block of each refinement slot registers
@@ -332,7 +332,7 @@ large run must have no other large job beside it, and neither must the tile
 build's run.
 
 tme_tile2 holds two engines of the tile build, so a synthesis of the whole
-would need about twice the memory of the large build's run (10.6 GB), which
+would need about twice the memory of the large build's run (9.2 GB), which
 a machine shared with layouts cannot spare. We synthesize it with both engines as black boxes
 (``make synth-tile2``), which builds only the block's own logic: the APB
 address decode, the register that remembers the addressed engine, the
@@ -381,7 +381,7 @@ same two runs with its RTL unchanged.
      - ``make synth-large SYNTH_TOP=tme_win``
    * - tme_fme around its hardened blocks, which stay black boxes
        (``DESIGN_NAME=tme_fme`` selects its port budgets)
-     - +276.1 (99,364 cells)
+     - +241.3 (99,857 cells)
      - (not run alone)
      - ``make synth-small SYNTH_TOP=tme_fme``
    * - tme_fme_patch_ram, one patch RAM of the small build
@@ -400,6 +400,15 @@ same two runs with its RTL unchanged.
      - +421.5 (the slot's worst, +291.0, is in the interpolator)
      - +288.5 (the slot's worst)
      - ``make synth-small SYNTH_TOP=tme_fme_slot``, and the same for large
+   * - tme_mvp, with the stages of synthesis kept
+     - +133.9 (76,480 cells)
+     - (not run alone)
+     - ``DESIGN_NAME=tme_mvp make synth-small SYNTH_TOP=tme_mvp``
+   * - tme_bi, with the stages of synthesis kept
+     - (not in the small build)
+     - +358.1 (146,028 cells)
+     - ``DESIGN_NAME=tme_bi make synth-large SYNTH_TOP=tme_bi``, with the
+       large configuration
    * - tme_seq
      - +269.8
      - +271.4
@@ -416,8 +425,10 @@ Layout
 synthesized block and lays it out with the stock OpenROAD flow, and ``make
 equiv`` proves the routed netlist equal to the unit's RTL. Every unit is timed
 at the slow (WC) and fast (BC) corners. The layout report
-(``syn/layout_report.py``) fails on a missing figure, a router violation, an
-unrouted net, a negative slack, or a slew or capacitance violation.
+(``syn/layout_report.py``) fails on a missing figure or report line, a router
+violation, an unrouted net, a negative setup, hold, recovery or removal slack,
+a slew or capacitance violation, or a min input reference later than the
+unit's earliest register clock at either corner (see Port budgets).
 Design-rule repair aims 20% inside the slew and capacitance limits, because
 the extracted wires after routing load the drivers more than the placement
 estimate does.
@@ -473,38 +484,50 @@ in the SDC:
        through its own clock tree (320 ps at WC). The first four taps of the
        horizontal pass missed half the period by 90 ps in synthesis.
 
-The minimum input delay of a unit counts from the clock's arrival at one of its
-own flops plus a fast clock-to-Q (32 ps). In the whole block the neighbour
-that drives the port hangs on the same balanced tree. A fixed delay from the
-ideal edge would be far too early for the large units, whose own trees reach
-their flops 160 ps to 460 ps after the edge at WC, and would fill their inputs
-with hold buffers. Note that the clock uncertainty of 50 ps also applies to
-hold, so every unit still buffers its short paths.
+The minimum input delay of a unit counts a fast clock-to-Q (32 ps) from the
+earliest clock arrival at any register clock pin of the unit, flops and RAM
+macros alike, at each corner. In the whole block the neighbour that drives the
+port hangs on the same balanced tree, so its output cannot change sooner, and
+every capture register of the unit is checked against that. Before the clock
+tree every arrival is ideal and any register serves. After it,
+``syn/repair_hold.tcl`` finds the earliest register clock pin at WC and at BC
+and sets the delay from both before its hold repair, so the earlier of the two
+holds at each corner. The detailed routes move the arrivals by up to a few
+picoseconds, which can make another pin the earliest, so the final checks
+(``syn/layout_checks.tcl``) anchor the delay again on the extracted wires
+before they take any slack. Note that the clock uncertainty of 50 ps also
+applies to hold, so every unit still buffers its short paths.
+
+The SoC asserts ``rst_ni`` asynchronously and releases it on the clock, so the
+release must reach every clear and set pin within the cycle. In the layouts
+``rst_ni`` takes the same input delays as any other input, and recovery and
+removal are timed and repaired at every such pin. Synthesis keeps the release
+as a false path, because the netlist of the whole block has no buffer tree on
+this net, and that one far-missed path would relax the whole clock. The SDC
+tells the layout from synthesis by ``RESULTS_DIR``, which the flow exports to
+every step and synthesis does not know.
 
 Unit layouts
 ~~~~~~~~~~~~
 
-Every layout in the table was made with the current SDC and the current RTL of
-its unit. The tile split widened the job and token types of the package. We
-compared each unit's module in the netlists that ``make synth-small`` gave
-before and after the split, and every one had changed, including tme_rd,
-tme_seq and tme_sad, whose RTL did not. These three were therefore laid out
-and proved again, and no earlier layout of the small build stands. The small
-build's units were cut from a synthesis run (+116.4 ps) made before the ring
-checks of tme_win and tme_hv were fenced off from synthesis. Those checks
-drive no output, and ``make equiv`` of tme_win and tme_hv proves their routed
-netlists equal to the current RTL. The tme_fme row was made before its
-interpolator's vertical pass changed.
+Every layout in the table was made with the current SDC, in which ``rst_ni``
+is timed and the min input delay counts from the earliest register clock. All
+units were laid out and proved again for it. tme_regs and tme_out were cut
+from the ``make synth-small`` run of this revision (+122.6 ps), which holds
+their mended RTL. The other units of the small build were cut from the run
+before it (+136.9 ps), whose RTL of these units is the same. The merge between
+the two changed only the drain bounds of the package configurations, which no
+unit reads, and ``make equiv`` proved every routed netlist equal to the RTL
+after the merge. tme_mvp and the blocks of tme_fme were cut from their own
+syntheses (Units synthesized alone), and tme_bi from its own run of ``make
+synth-large SYNTH_TOP=tme_bi`` (146,028 cells, +358.1 ps).
 
-The tme_rd and tme_bi rows are those of this revision's RTL, in which the
-credit count of tme_rd takes the registered burst completion and its own copy
-of the AR valid, and tme_bi averages the 17-bit intermediate predictions in
-18 bits. tme_rd was cut from a new run of ``make synth-small`` on this
-revision, which gave +136.9 ps at a write data pin of tme_fme's table RAM and
-+192.7 ps at tme_rd's own worst endpoint. The timing table's run, with
-+180.9 ps, was made before the 17-bit change. tme_bi was cut from its own run
-of ``make synth-large SYNTH_TOP=tme_bi`` (146,028 cells, +358.1 ps). Both
-units met every limit at the first attempt with their existing settings.
+The slacks are those of the final timing on the extracted wires (``make pnr``
+and its ``summary.txt``), with the min input delay anchored at the earliest
+register clock of that timing. The column of that clock gives its arrival at
+WC and at BC, which is also the reference of the inputs' min delay in every
+row. Recovery and removal are the checks of ``rst_ni`` at the clear and set
+pins of the flops.
 
 .. list-table:: Unit layouts (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -514,80 +537,126 @@ units met every limit at the first attempt with their existing settings.
      - Router DRC
      - Setup slack WC / BC, ps
      - Hold slack WC / BC, ps
+     - Recovery slack WC / BC, ps
+     - Removal slack WC / BC, ps
+     - Earliest register clock WC / BC, ps
      - Slew / cap violations
      - Routed netlist equal to RTL
    * - tme_regs
-     - 70,860
+     - 72,516
      - 0
-     - 131.4 / 291.8
-     - 33.7 / 7.4
+     - 127.2 / 284.5
+     - 59.1 / 4.9
+     - 784.3 / 1,044.8
+     - 141.0 / 56.9
+     - 48.7 / 35.2
      - 0 / 0
-     - yes
+     - yes, in 5 s
    * - tme_seq
-     - 11,370
+     - 11,203
      - 0
-     - 118.5 / 723.0
-     - 39.6 / 7.4
+     - 100.0 / 709.9
+     - 42.3 / 6.2
+     - 1,097.6 / 1,181.1
+     - 64.1 / 23.3
+     - 85.9 / 49.0
      - 0 / 0
-     - yes
+     - yes, in 7 s
    * - tme_out
-     - 28,470
+     - 28,618
      - 0
-     - 267.7 / 803.9
-     - 44.7 / 6.5
+     - 253.6 / 795.0
+     - 42.7 / 6.2
+     - 1,044.5 / 1,159.8
+     - 49.1 / 15.4
+     - 95.7 / 58.8
      - 0 / 0
-     - yes
+     - yes, in 2 s
    * - tme_sad
-     - 42,877
+     - 42,611
      - 0
-     - 386.0 / 846.0
-     - 54.2 / 4.9
+     - 406.4 / 855.3
+     - 54.1 / 6.6
+     - 1,254.9 / 1,260.3
+     - 55.7 / 19.0
+     - 113.7 / 63.5
      - 0 / 0
-     - yes
+     - yes, in 3 s
    * - tme_rd
-     - 67,434
+     - 64,899
      - 0
-     - 676.1 / 942.9
-     - 38.2 / 5.6
+     - 352.3 / 830.8
+     - 69.0 / 4.7
+     - 995.5 / 1,143.3
+     - 117.1 / 45.6
+     - 66.1 / 41.0
      - 0 / 0
-     - yes
+     - yes, in 45 s
    * - tme_hv
-     - 406,972
+     - 376,008
      - 0
-     - 105.4 / 681.0
-     - 37.0 / 1.1
+     - 13.9 / 673.4
+     - 62.7 / 8.6
+     - 816.2 / 1,074.1
+     - 222.5 / 97.0
+     - 202.4 / 125.6
      - 0 / 0
-     - yes
+     - yes, in 32 s
    * - tme_bi (large build)
-     - 429,498
+     - 421,596
      - 0
-     - 318.8 / 632.3
-     - 56.4 / 4.1
+     - 277.0 / 618.7
+     - 59.1 / 3.3
+     - 726.1 / 1,025.5
+     - 150.6 / 52.8
+     - 148.2 / 93.9
      - 0 / 0
-     - yes
+     - yes, in 271 s
    * - tme_win
-     - 266,844
+     - 262,044
      - 0
-     - 173.0 / 671.0
-     - 0.6 / 4.2
+     - 103.9 / 628.3
+     - 9.2 / **-10.8**
+     - 538.5 / 914.5
+     - 139.4 / 54.4
+     - 313.4 / 198.9
      - 0 / 0
-     - yes
+     - yes, in 18 s
    * - tme_mvp
-     - 243,610
+     - 252,212
      - 0
-     - 341.3 / 730.6
-     - 30.8 / 4.2
+     - 122.1 / 723.3
+     - 50.5 / 2.2
+     - 814.9 / 1,057.0
+     - 129.2 / 54.9
+     - 177.4 / 107.3
      - 0 / 0
-     - yes
+     - yes, in 72 s
    * - tme_fme around its hardened blocks (below)
-     - not finished
-     - detailed routing not finished
-     - not finished
-     - not finished
-     - not finished
+     - not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - not laid out
      - no routed netlist
 
-All units but tme_bi are of the small build.
+All units but tme_bi are of the small build. Every unit meets every limit but
+tme_win, which misses hold at BC by 10.8 ps from ``rd_beat_i[95]`` into
+``beat_q[95]`` (see Notes by unit). Removal is the tightest of the reset
+checks, with 15.4 ps to 97.0 ps at BC, because ``rst_ni`` may change 32 ps
+after the earliest register clock like any other input, and hold repair pads
+the reset tree as it pads any input path. Recovery leaves at least 538 ps at
+WC.
+
+The earliest register clock is often a RAM macro's clock pin (tme_mvp,
+tme_win), because the tree takes the macros' own insertion delay into account.
+In seven of the twelve layouts the final timing found another pin earliest
+than the hold repair after the clock tree had used, and the pin of the repair
+reached its clock up to 3.5 ps later (tme_mvp at WC). Where that left a path
+short of hold, the unit's hold margin now covers it (tme_mvp).
 
 tme_fme and its hardened blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -616,7 +685,7 @@ gave no answer in 3,000 s, so the whole-unit layout is no longer made.
      - once
      - The interpolator
      - 0
-     - 148,986
+     - 149,165
    * - ``tme_fme_satd``
      - once
      - The SAD and SATD of a region
@@ -627,7 +696,7 @@ gave no answer in 3,000 s, so the whole-unit layout is no longer made.
      - The table and result RAMs, the loader, issue, tracker and result
        logic, the half select of the patch read and the slot's delay lines
      - 13
-     - 99,364
+     - 99,857
 
 The cut follows the slot. Its patch buffer of 60 macros is too large for one
 block, but its three RAMs are equal, so one layout of a RAM serves all three.
@@ -681,36 +750,51 @@ can cross them on M8 and M9.
      - Router DRC
      - Setup slack WC / BC, ps
      - Hold slack WC / BC, ps
+     - Recovery slack WC / BC, ps
+     - Removal slack WC / BC, ps
+     - Earliest register clock WC / BC, ps
      - Slew / cap violations
      - Routed netlist equal to RTL
      - Layout time, peak memory
    * - ``tme_fme_patch_ram``
-     - 71,891
+     - 75,868
      - 0
-     - 70.4 / 373.2
-     - 27.3 / 3.4
+     - 124.0 / 366.1
+     - 74.4 / 0.5
+     - 931.7 / 1,107.6
+     - 174.8 / 69.4
+     - 141.0 / 80.0
      - 0 / 0
-     - yes, in 7 s (0.14 GB)
-     - 8 minutes, 0.7 GB, ``PNR_JOBS=2``
+     - yes, in 2 s
+     - 70 s, 0.7 GB
    * - ``tme_fme_interp``
-     - 383,389
+     - 385,592
      - 0
-     - 476.3 / 934.3
-     - 37.3 / 7.4
+     - 487.4 / 916.0
+     - 51.3 / 7.2
+     - 1,203.2 / 1,253.9
+     - 121.0 / 39.8
+     - 251.0 / 145.0
      - 0 / 0
-     - yes, in about 890 s
-     - 22 minutes, 2.7 GB, ``PNR_JOBS=3``
+     - yes, in 372 s
+     - 10.4 minutes, 2.6 GB
    * - ``tme_fme_satd``
-     - 87,052
+     - 87,115
      - 0
-     - 294.3 / 808.5
-     - 62.9 / 4.4
+     - 312.7 / 813.5
+     - 67.3 / 4.8
+     - 965.9 / 1,126.8
+     - 79.3 / 27.2
+     - 122.7 / 73.4
      - 0 / 0
-     - yes, in 152 s (0.7 GB)
-     - 10 minutes, 0.7 GB, ``PNR_JOBS=2``
+     - yes, in 35 s
+     - 101 s, 0.7 GB
    * - tme_fme around the blocks
+     - not laid out with this SDC
+     - detailed routing not finished in earlier runs
      - not finished
-     - detailed routing not finished
+     - not finished
+     - not finished
      - not finished
      - not finished
      - not finished
@@ -720,12 +804,9 @@ can cross them on M8 and M9.
        whose routing took 4.9 GB
 
 Instances count the fill and tap cells. A block's figures are those of its
-layout alone, where its ports take the budgets of the SDC. The times are wall
-times on a machine shared with other layouts and syntheses, and a block's
-layout time includes its abstract, whose timing models took about six
-minutes each for the interpolator. The interpolator was laid out and proved
-again on this revision's RTL, after the intermediate predictions grew to 17
-bits, which widened its ``inter_o`` port.
+layout alone, where its ports take the budgets of the SDC. The blocks were
+laid out with ``PNR_JOBS=3``, two layouts at a time on a machine shared with
+other work, and a block's layout time includes its abstract.
 
 Every block is laid out clean and proved equal to its RTL, but tme_fme itself
 is not laid out yet. With the patch RAMs in a row along the bottom, global
@@ -856,55 +937,66 @@ columns stay.
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_mvp aims its hold repair 10 ps past zero before routing, tme_hv and
-tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because their routed
-wires took some hold slack from short paths that met hold before routing. In
-tme_win these are inputs from ``rd_beat_i``, which missed hold by 0.4 ps at BC
-with no margin and by 7.8 ps at WC with 10 ps. In tme_hv they are the write
-data of the V ring RAMs, whose clock arrives about 40 ps after that of the
-flops that drive them. The detailed routes took 14 ps to 19 ps of hold slack
-there, and with 10 ps one of them missed hold at BC by 4.2 ps. The hold repair
-after the clock tree (``syn/repair_hold.tcl``) takes the same margin, because
-the flow's own hold repair after it has no buffers left to spend.
+tme_bi aims its hold repair 10 ps past zero before routing, tme_mvp 15 ps,
+tme_hv and tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because
+their routed wires took some hold slack from short paths that met hold before
+routing. In tme_bi this is ``block_i`` into the first block's sum registers,
+which missed hold at BC by 2.1 ps with no margin. In tme_mvp the final timing
+also found a RAM clock 0.8 ps earlier at BC than the reference of the repair,
+which left ``line_i`` short of hold into the line buffer RAM by 0.3 ps with
+10 ps. In tme_win they are inputs from ``rd_beat_i``. In tme_hv they are the
+write data of the V ring RAMs, whose clock arrives about 40 ps after that of
+the flops that drive them. The hold repair after the clock tree
+(``syn/repair_hold.tcl``) takes the same margin, because the flow's own hold
+repair after it has no buffers left to spend.
 
 .. list-table:: Hold buffers and run times (``make pnr``, ``make equiv``)
    :header-rows: 1
 
    * - Unit
-     - Hold buffers after clock tree + global route
-     - Layout time
+     - Hold buffers: flow after the clock tree + ``syn/repair_hold.tcl`` + global route
+     - Layout time, peak memory
      - Equivalence check
+   * - tme_regs
+     - 5,600 + 2,833 + 333
+     - 57 s, 0.7 GB
+     - proved in 5 s, 0.3 GB
    * - tme_rd
-     - 5,540 + 137
-     - 3.4 minutes at ``PNR_JOBS=3`` on a shared machine
-     - proved in 118 s on a shared machine (77 s of CPU time), 0.4 GB
+     - 5,542 + 4,383 + 251
+     - 62 s, 0.6 GB
+     - proved in 45 s, 0.3 GB
    * - tme_bi (large build)
-     - 34,866 + 1,828
-     - 9.3 minutes at ``PNR_JOBS=3`` on a shared machine, 2.7 GB
-     - proved in 410 s on a shared machine (396 s of CPU time), 2.5 GB, with
-       the stages of its own synthesis
-   * - tme_hv
-     - 27,340 + 3,287
-     - 23 to 34 minutes at ``PNR_JOBS=3``
-     - proved in 95 s, 1.1 GB
-   * - tme_mvp
-     - 17,448 + 584
-     - 27 minutes at ``PNR_JOBS=2`` on a shared machine
-     - proved in 465 s on a shared machine, 1.8 GB, with the stages of its
+     - 34,852 + 66,771 + 2,953
+     - 4.1 minutes, 3.0 GB
+     - proved in 271 s (273 s of CPU time), 2.6 GB, with the stages of its
        own synthesis
+   * - tme_hv
+     - 27,368 + 8,546 + 3,310
+     - 4.8 minutes, 3.1 GB
+     - proved in 32 s, 0.7 GB
+   * - tme_win
+     - 13,058 + 4,867 + 752
+     - 3.5 minutes, 2.1 GB
+     - proved in 18 s, 0.4 GB
+   * - tme_mvp
+     - 17,387 + 18,479 + 1,930
+     - 3.0 minutes, 1.7 GB
+     - proved in 72 s, 1.9 GB, with the stages of its own synthesis
    * - tme_fme_interp
-     - 5,432 + 1,467
-     - 22 minutes at ``PNR_JOBS=3``, with the machine shared
-     - proved in about 890 s, with the stages of its own synthesis
+     - 5,461 + 1,929 + 679
+     - 10.4 minutes, 2.6 GB
+     - proved in 372 s (360 s of CPU time), 3.3 GB, with the stages of its own
+       synthesis
    * - tme_fme_satd
-     - 797 + 384
-     - 10 minutes at ``PNR_JOBS=2``, with the machine shared
-     - proved in 152 s, 0.7 GB, with the stages of its own synthesis
+     - 805 + 0 + 389
+     - 101 s, 0.7 GB
+     - proved in 35 s, 0.6 GB, with the stages of its own synthesis
 
-The first figure is the flow's own hold repair after the clock tree, which is
-the one that the layout summary gives. In tme_hv the repair of
-``syn/repair_hold.tcl`` then adds another 3,571 buffers (``make pnr
-UNIT=tme_hv BUILD=small``).
+Every layout ran with ``PNR_JOBS=3``, two at a time, on a machine shared with
+other work. The layout summary gives the larger of the first two hold buffer
+figures as the hold buffers after the clock tree. With the min input delay
+held from the earliest register clock, the repair of ``syn/repair_hold.tcl``
+pads far more input paths than before, most of all in tme_bi.
 
 Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
 buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
@@ -914,18 +1006,19 @@ the trackers (``u_track``). Such a loop has no skew, but its hold check still
 adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
 all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
 on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
-The worst setup path of tme_win at WC is a read request address
-(``make pnr UNIT=tme_win BUILD=small``). With half the period on the window
-data ports, the refinement window data miss setup by about 440 ps, because they
-reach their ports from the ring RAMs through the select, the funnel shift and
-the edge padding with no register in between, and the clock tree of the tall
-die reaches the flops 207 ps to 566 ps after the edge. This is the reason for
-the 80/20 split of the window data. The layout adds 13,225 hold buffers after
-the clock tree, 2,749 more in ``syn/repair_hold.tcl`` and 631 after global
-routing. Its worst hold path at WC is still an input from ``rd_beat_i``, with
-0.6 ps to spare. ``make equiv UNIT=tme_win BUILD=small`` proves the routed
-netlist equal to the RTL in 73 seconds (59 s of CPU time, 0.5 GB) on a busy
-machine.
+
+The clock tree of tme_win's tall die reached the source RAMs 174 ps and the far
+ring flops 556 ps after the edge at WC. With the inputs held from the RAMs,
+hold repair put up to 30 buffers on a path from ``job_i`` and missed setup by
+108.1 ps, so the tree of tme_win is built with a skew limit of 150 ps
+(``CTS_ARGS`` in ``syn/config.mk``). It now reaches its registers 313 ps to
+483 ps after the edge at WC and 199 ps to 302 ps at BC. The worst setup path
+at WC runs from a ring RAM to the refinement window data
+(``fme_ref_data_o``), with 103.9 ps to spare under the 80/20 split of the
+window data. The routed wires left three input paths short of hold at BC,
+the worst by 10.8 ps from ``rd_beat_i[95]`` into ``beat_q[95]``, after the
+repair had aimed 20 ps past zero. This miss stands (``make pnr UNIT=tme_win
+BUILD=small``) and is listed in ``dv/known_issues.txt``.
 
 Gate-level tests
 ----------------
@@ -957,23 +1050,23 @@ simulations, so they vary with its load by a factor of two either way.
    * - ``gate_reset_small``
      - small
      - pass
-     - 8 seconds
+     - 5 seconds
    * - ``gate_basic_sizes_small`` (``top_basic_sizes`` against the model)
      - small
      - pass
-     - 272 seconds
+     - 135 seconds
    * - ``gate_reset_large``
      - large
      - pass
-     - 26 seconds
+     - 21 seconds
    * - ``gate_apb_first_cycle_large`` (``top_apb_first_cycle`` against the model)
      - large
      - pass
-     - 98 seconds
+     - 122 seconds
    * - ``gate_reset_tile``
      - tile
      - pass
-     - 17 seconds
+     - 22 seconds
 
 Elaboration warnings
 --------------------
