@@ -633,18 +633,19 @@ pins of the flops.
      - 0 / 0
      - yes, in 72 s
    * - tme_fme around its hardened blocks (below)
-     - not laid out
-     - not laid out
-     - not laid out
-     - not laid out
-     - not laid out
-     - not laid out
-     - not laid out
-     - not laid out
-     - no routed netlist
+     - 291,397 before fill
+     - 39
+     - no final timing
+     - no final timing
+     - no final timing
+     - no final timing
+     - no final timing
+     - no final timing
+     - not proved (see below)
 
 All units but tme_bi are of the small build. Every unit meets every limit but
-tme_win, which misses hold at BC by 10.8 ps from ``rd_beat_i[95]`` into
+tme_fme (see tme_fme and its hardened blocks) and tme_win, which misses hold
+at BC by 10.8 ps from ``rd_beat_i[95]`` into
 ``beat_q[95]`` (see Notes by unit). Removal is the tightest of the reset
 checks, with 15.4 ps to 97.0 ps at BC, because ``rst_ni`` may change 32 ps
 after the earliest register clock like any other input, and hold repair pads
@@ -790,18 +791,16 @@ can cross them on M8 and M9.
      - yes, in 35 s
      - 101 s, 0.7 GB
    * - tme_fme around the blocks
-     - not laid out with this SDC
-     - detailed routing not finished in earlier runs
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - no routed netlist
-     - 15 minutes to the failed global route of a row floorplan, 2.5 GB,
-       ``PNR_JOBS=4``, and 15 minutes to detailed routing in the column,
-       whose routing took 4.9 GB
+     - 291,397 before fill
+     - 39, two of them shorts, on which extraction stops
+     - no final timing (-683.0 at WC after the repair after routing)
+     - no final timing (+5.4 after that repair)
+     - no final timing
+     - no final timing
+     - 127.9 / 78.5 after the clock tree
+     - no final timing (329 pins at or over limits after that repair)
+     - not proved (see below)
+     - 17.5 minutes, 8.5 GB
 
 Instances count the fill and tap cells. A block's figures are those of its
 layout alone, where its ports take the budgets of the SDC. The blocks were
@@ -809,7 +808,7 @@ laid out with ``PNR_JOBS=3``, two layouts at a time on a machine shared with
 other work, and a block's layout time includes its abstract.
 
 Every block is laid out clean and proved equal to its RTL, but tme_fme itself
-is not laid out yet. With the patch RAMs in a row along the bottom, global
+does not close yet. With the patch RAMs in a row along the bottom, global
 routing stopped with congestion (GRT-0116) after its 30 extra passes, on two
 dies:
 
@@ -831,8 +830,8 @@ dies:
        its lower edge, mostly on M8
    * - The same die, patch RAMs in a column on the west 25 um apart, a
        channel of 120 um to the interpolator (in ``syn/config.mk`` now)
-     - 776 (passes)
-     - 0.7% of the die over 100%, up to 113%, but see below
+     - 1,024 (passes)
+     - 1.1% of the die over 100%, up to 111%, but see below
 
 The crowding came from the blocks' pins. Each block's pins were placed by its
 own layout, to suit the cells inside it, and each patch RAM has about 1,300
@@ -841,27 +840,31 @@ its pin at the same place on all three RAMs, so in a row its wire runs along
 the RAMs, over them on M8 and M9 or under them, and the loader's 2,560 such
 wires did not fit there. In a column these wires run beside the RAMs.
 
-The column does not close either. Its detailed routing left 57 violations
-after 13 rounds, most of them over the top patch RAM, and the routed design
-missed setup by 948.6 ps at WC before the repair after routing, which had not
-finished at this revision. The patch read is the reason. After the clock
-tree, the read of the top patch RAM leaves the block 791 ps after the edge
-and reaches the interpolator's ``patch_i`` 1,146 ps later, through the half
-select and the wires from the top of the column, and misses setup by
-142.9 ps, where the SDC
-gives this stretch 10% of the period (260 ps). The next step is to place the
-blocks' pins from tme_fme's floorplan (the write and read data of a patch RAM
-on the edge that faces the loader and the interpolator, and the patch inputs
-of the interpolator on the edge that faces the RAMs), to stand the RAMs close
-around the interpolator, and to lay out the blocks again.
+The column does not close either. In this revision's run (``make pnr
+UNIT=tme_fme BUILD=small``, 17.5 minutes, 8.5 GB, ``PNR_JOBS=3``) detailed
+routing left 61 violations after 6 rounds, and the repair after routing and
+``finish_route`` left 39. Two of them are nets that touch another net's metal,
+on which extraction stops (RCX-0577), so the layout has no final timing and
+no summary. The routed design missed setup by 683.0 ps at WC after five rounds
+of the repair after routing, with hold met by 5.4 ps and 329 pins at or over
+their slew or load limits. The patch read is the reason. After global routing
+the worst path runs from the half select's read register
+(``u_patches.read_buffer_q``) into the interpolator's ``patch_i`` and misses
+setup by 358.9 ps, where the SDC gives the select and the wires 10% of the
+period (260 ps), because the read of the top patch RAM comes from the top of
+the column. The next step is to place the blocks' pins from tme_fme's
+floorplan (the write and read data of a patch RAM on the edge that faces the
+loader and the interpolator, and the patch inputs of the interpolator on the
+edge that faces the RAMs), to stand the RAMs close around the interpolator,
+and to lay out the blocks again.
 
-In the row floorplans placement and the clock tree ran through. The tree
-reached the sinks 115 ps to 543 ps after the edge at WC, because it waits for
-the blocks' own trees, and hold repair added 36,848 buffers after it and
-11,507 more for 7,680 endpoints in ``syn/repair_hold.tcl``.
+After the clock tree the earliest register clock of tme_fme is that of a
+result RAM, 127.9 ps after the edge at WC and 78.5 ps at BC. The flow's hold
+repair stopped at its buffer limit after 37,043 buffers, ``syn/repair_hold.tcl``
+added 42,682 and the repair after global routing 27,019.
 
-``make equiv UNIT=tme_fme BUILD=small`` needs the routed netlist, so tme_fme
-is not yet proved equal to its RTL with the blocks as black boxes.
+``make equiv UNIT=tme_fme BUILD=small`` has not been run on this layout, so
+tme_fme is not proved equal to its RTL with the blocks as black boxes.
 
 Macro placement
 ~~~~~~~~~~~~~~~
