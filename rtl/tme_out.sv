@@ -449,7 +449,7 @@ module tme_out
   assign job_end    = in_job_q && !abort_seen_q && rec_final && wr_final && resp_final;
 
   // The job's part here ends with the next write response. tme_top watches for that response at
-  // its port, where the end of the job is seen two cycles ahead of job_end_o.
+  // its port, where the end of the job is seen a cycle ahead of job_end_o.
   assign end_on_resp_o = in_job_q && !abort_seen_q && rec_final_q && wr_final &&
       outstanding == 6'd1;
 

@@ -643,9 +643,11 @@ module tme_top
   assign window_done = record_done;
 
   // Record port
-  // TREADY reaches us late in the cycle, so a skid buffer takes it into registers only and drives
-  // TVALID and TDATA from registers. A record is accepted by the sink when its last beat leaves
-  // the buffer, so the job end waits until the buffer is empty. An abort drops a waiting job end,
+  // TREADY reaches us late in the cycle, so a skid buffer takes it into registers and drives
+  // TVALID and TDATA from registers. The one exception is the job end at the ports below, which
+  // the register block's abort decision takes in the same cycle through two gates. A record is
+  // accepted by the sink when its last beat leaves the buffer, so the job end waits until the
+  // buffer is empty. An abort drops a waiting job end,
   // because the job has not ended yet and the abort drain waits for the buffer too.
   rec_req_t rec_port;
   logic     rec_skid_ready;
@@ -775,6 +777,11 @@ module tme_top
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_ended && !job_end && !abort |=> job_ended)
   else $error("tme_top: job end at the ports dropped before the job end");
+
+  a_job_ended_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_ended && !abort && !abort_pending_q |-> ##[0:2] job_end)
+  else $error("tme_top: job end more than two cycles after the ports saw it");
 
   // Lanes finish the same CTU
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_lane_order
