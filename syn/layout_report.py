@@ -92,6 +92,8 @@ for corner in ("WC", "BC"):
     if checks and earliest is None:
         problems.append(f"no earliest register clock at {corner}")
     layout = clocks.get((corner, "layout min input reference"))
+    if checks and layout is None:
+        problems.append(f"no layout min input reference at {corner}")
     if layout is not None and earliest is not None:
         print(f"{corner} layout min input reference {layout - earliest:+.3f} ps from the earliest")
     if reference is not None and earliest is not None and reference > earliest:
