@@ -19,6 +19,7 @@ package tme_tests_pkg;
     `include "tme_tests_drain.svh"
     `include "tme_tests_ports.svh"
     `include "tme_tests_timing.svh"
+    `include "tme_tests_abort_edges.svh"
 
     task run(string name);
       env_start(name);
@@ -83,6 +84,8 @@ package tme_tests_pkg;
         "top_drain_bound": test_drain_bound();
         "top_drain_period": test_drain_period();
         "top_abort_job_end": test_abort_job_end();
+        "top_abort_ends_apart": test_abort_ends_apart();
+        "top_abort_ends_apart_ctus": test_abort_ends_apart_ctus();
         "top_record_irq": test_record_irq();
         "top_reserved_bits": test_reserved_bits();
         "top_spec_timing": test_spec_timing();

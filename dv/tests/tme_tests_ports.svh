@@ -1,14 +1,22 @@
 // Rules seen at the ports: an abort against a job's end, record events and reserved bits
 
-// Hold the last record beat and the last B of a one-CTU job until both wait at the ports
+// Hold the last record beat and the last B of a job until both wait at the ports. The sink
+// holds that beat in every record, so for a job of several CTUs the test arms it only once the
+// record before the last is in (arm_last_beat).
 task hold_job_end(tme_job job);
-  sink.hold_beat = TbCfg.RecordBeats - 1;
+  sink.hold_beat = job.ctus() == 1 ? TbCfg.RecordBeats - 1 : -1;
   sink.release_cycle = 0;
   sink.held_cycle = 0;
-  dram.b_hold_index = dram.b_cycles.size() + job.block_rows() - 1;
+  dram.b_hold_index = dram.b_cycles.size() + job.tile_count() * job.block_rows() - 1;
   dram.b_release_cycle = 0;
   dram.b_held_cycle = 0;
 endtask
+
+function void arm_last_beat(tme_job job, int unsigned received);
+  if (sink.hold_beat < 0 && sink.records_received == received + job.ctus() - 1) begin
+    sink.hold_beat = TbCfg.RecordBeats - 1;
+  end
+endfunction
 
 task release_job_end();
   sink.hold_beat = -1;
