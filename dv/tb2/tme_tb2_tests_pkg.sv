@@ -20,6 +20,7 @@ package tme_tb2_tests_pkg;
           test_irq();
         end
         "tile2_abort_job_end": test_abort_job_end();
+        "tile2_abort_ends_apart": test_abort_ends_apart();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
@@ -445,6 +446,22 @@ package tme_tb2_tests_pkg;
       check_irq(0, "abort-done of engine 0 cleared");
     endtask
 
+    // Hold the last record beat and the last B of a one-CTU tile until both wait at the ports
+    task hold_job_end(int unsigned engine, tme_job job);
+      tme_engine target = engines[engine];
+      target.sink.hold_beat = TbCfg.RecordBeats - 1;
+      target.sink.release_cycle = 0;
+      target.sink.held_cycle = 0;
+      target.dram.b_hold_index = target.dram.b_cycles.size() + job.block_rows() - 1;
+      target.dram.b_release_cycle = 0;
+      target.dram.b_held_cycle = 0;
+    endtask
+
+    task release_job_end(int unsigned engine);
+      engines[engine].sink.hold_beat = -1;
+      engines[engine].dram.b_hold_index = -1;
+    endtask
+
     // An ABORT write to one engine whose access phase completes offset edges after the edge E
     // that takes both the last record beat and the last B of its one-CTU tile. The other engine
     // runs the other tile and must not see the abort.
@@ -473,13 +490,8 @@ package tme_tb2_tests_pkg;
       apb_read(other, RegAbortInfo, other_abort);
 
       // The last beat and the last B of the engine's tile wait until E
-      target.sink.hold_beat = TbCfg.RecordBeats - 1;
-      target.sink.release_cycle = 0;
-      target.sink.held_cycle = 0;
-      last_b = target.dram.b_cycles.size() + job.block_rows() - 1;
-      target.dram.b_hold_index = last_b;
-      target.dram.b_release_cycle = 0;
-      target.dram.b_held_cycle = 0;
+      hold_job_end(engine, job);
+      last_b = target.dram.b_hold_index;
       push_job(other, frame.jobs[other]);
       push_job(engine, job);
       idle_cycle = access_cycle;
@@ -510,8 +522,7 @@ package tme_tb2_tests_pkg;
 
       // The edges at the ports
       while (job.records.size() == 0 || target.dram.b_cycles.size() <= last_b) @(bench.tick);
-      target.sink.hold_beat = -1;
-      target.dram.b_hold_index = -1;
+      release_job_end(engine);
       if (job.records[0].last_cycle != end_cycle || target.dram.b_cycles[last_b] != end_cycle ||
           abort_cycle != end_cycle + offset) begin
         tb_fail($sformatf(
@@ -563,6 +574,212 @@ package tme_tb2_tests_pkg;
       foreach (offsets[i]) begin
         abort_at_end(0, offsets[i]);
         abort_at_end(1, offsets[i]);
+      end
+    endtask
+
+    // The last beat of one engine's one-CTU tile is taken gap edges after its last B (before it
+    // when gap is negative), the job ends on the later of the two, E, and the ABORT write
+    // completes offset edges after E. The other engine's last beat and last B wait until E + 16,
+    // so that its job runs across E, and it must see nothing of the abort.
+    task abort_ends_apart(int unsigned engine, int gap, int offset);
+      tme_frame frame = moving_frame(128, 64, 1);
+      tme_job job = frame.jobs[engine];
+      tme_job other_job;
+      tme_engine target = engines[engine];
+      int unsigned other = 1 - engine;
+      logic [31:0] status;
+      logic [31:0] end_status;
+      logic [31:0] done_before;
+      logic [31:0] cycles_before;
+      logic [31:0] budget_before;
+      logic [31:0] done_info;
+      logic [31:0] cycles;
+      logic [31:0] budget_info;
+      logic [31:0] other_abort;
+      longint idle_cycle;
+      longint busy_cycle;
+      longint end_cycle;
+      longint beat_cycle;
+      longint b_cycle;
+      longint abort_cycle;
+      longint irq_cycle = -1;
+      int unsigned last_b;
+      int apart = gap < 0 ? -gap : gap;
+      bit stops = offset < 0;
+      string name = $sformatf("%s, %s %0d first, abort at E%s%0d", target.name,
+                              gap < 0 ? "beat" : "B", apart, offset < 0 ? "" : "+", offset);
+
+      other_job = frame.jobs[other];
+      job.budget = rng.chance(50) ? 40 : 200_000;
+      foreach (engines[e]) apb_write(e, RegIntStatus, 32'h7F);
+      apb_write(other, RegIntEnable, 0);
+      apb_write(engine, RegIntEnable, 1 << (stops ? IntAbortDone : IntDone));
+      apb_read(engine, RegDoneInfo, done_before);
+      apb_read(engine, RegCycles, cycles_before);
+      apb_read(engine, RegBudgetInfo, budget_before);
+      apb_read(other, RegAbortInfo, other_abort);
+
+      // Both ends of each tile wait
+      hold_job_end(engine, job);
+      last_b = target.dram.b_hold_index;
+      hold_job_end(other, other_job);
+      push_job(other, other_job);
+      push_job(engine, job);
+      idle_cycle = access_cycle;
+      do begin
+        apb_read(engine, RegStatus, status);
+        if (!status[0]) idle_cycle = access_cycle;
+      end while (!status[0]);
+      busy_cycle = access_cycle;
+      apb_read(other, RegStatus, status);
+      if (!status[0] || status[31:16] != other_job.tag) begin
+        tb_fail($sformatf("%s: STATUS 0x%08h of %s, expected job %0d running", name, status,
+                          engines[other].name, other_job.tag));
+      end
+      while (target.sink.held_cycle == 0 || target.dram.b_held_cycle == 0) @(bench.tick);
+      if (!target.sink.held_tlast) tb_fail($sformatf("%s: the held beat has no TLAST", name));
+
+      end_cycle = bench.cycle + 6 + (apart > -offset ? apart : -offset);
+      beat_cycle = gap < 0 ? end_cycle - apart : end_cycle;
+      b_cycle = gap < 0 ? end_cycle : end_cycle - apart;
+      target.sink.release_cycle = beat_cycle;
+      target.dram.b_release_cycle = b_cycle;
+      engines[other].sink.release_cycle = end_cycle + 16;
+      engines[other].dram.b_release_cycle = end_cycle + 16;
+      fork
+        while (bench.cycle <= end_cycle + 8) begin
+          @(bench.tick);
+          if (bench.irq && irq_cycle < 0) irq_cycle = bench.cycle;
+        end
+      join_none
+      while (bench.cycle + 3 < end_cycle + offset) @(bench.tick);
+      abort_write(engine, job.tag);
+      abort_cycle = access_cycle;
+
+      if (stops && offset <= -6) begin
+        @(bench.tick);
+        apb_read(engine, RegStatus, status);
+        if (status[1:0] != 2'b11 || status[31:16] != job.tag) begin
+          tb_fail($sformatf("%s: STATUS 0x%08h at E%0d, expected the job draining", name, status,
+                            access_cycle - end_cycle));
+        end
+      end
+      if (!stops) begin
+        @(bench.tick);
+        apb_read(engine, RegIntStatus, end_status);
+        if ((end_status & 32'h3B) != ((1 << IntDone) | (1 << IntAbortDone))) begin
+          tb_fail($sformatf("%s: INT_STATUS 0x%08h read at E+%0d, expected done and abort-done",
+                            name, end_status, access_cycle - end_cycle));
+        end
+        apb_read_check(engine, RegAbortInfo, {16'h0, 16'(job.tag)});
+        apb_read(engine, RegDoneInfo, done_info);
+        apb_read(engine, RegCycles, cycles);
+        apb_read(engine, RegBudgetInfo, budget_info);
+      end
+
+      // The edges at the ports
+      while (job.records.size() == 0 || target.dram.b_cycles.size() <= last_b ||
+             bench.cycle <= end_cycle + 8) begin
+        @(bench.tick);
+      end
+      release_job_end(engine);
+      if (job.records[0].last_cycle != beat_cycle || target.dram.b_cycles[last_b] != b_cycle ||
+          abort_cycle != end_cycle + offset) begin
+        tb_fail($sformatf(
+                "%s: last beat on edge %0d, last B on %0d and ABORT on %0d, meant %0d, %0d and %0d",
+                name,
+                job.records[0].last_cycle,
+                target.dram.b_cycles[last_b],
+                abort_cycle,
+                beat_cycle,
+                b_cycle,
+                end_cycle + offset
+                ));
+      end
+
+      if (stops) begin
+        job.aborted = 1;
+        wait_abort_done(engine, job.tag, 1);
+        apb_read(engine, RegIntStatus, status);
+        if (status[IntDone]) tb_fail($sformatf("%s: done raised for an aborted job", name));
+        if (irq_cycle >= 0 && irq_cycle <= end_cycle) begin
+          tb_fail($sformatf("%s: irq_o for abort-done high on E%0d, before the drain could end",
+                            name, irq_cycle - end_cycle));
+        end
+        apb_read_check(engine, RegDoneInfo, done_before);
+        apb_read_check(engine, RegCycles, cycles_before);
+        apb_read_check(engine, RegBudgetInfo, budget_before);
+        finish_job(engine, job, frame);
+      end else begin
+        if (done_info[15:0] != job.tag) begin
+          tb_fail($sformatf("%s: DONE_INFO 0x%08h does not name job %0d", name, done_info,
+                            job.tag));
+          job.aborted = 1;
+        end
+        if (cycles < end_cycle - busy_cycle + 1 || cycles > end_cycle + 3 - idle_cycle) begin
+          tb_fail($sformatf("%s: CYCLES %0d, the ports give %0d to %0d", name, cycles,
+                            end_cycle - busy_cycle + 1, end_cycle + 3 - idle_cycle));
+        end
+        if (irq_cycle < 0) begin
+          tb_fail($sformatf("%s: irq_o low up to E+8 with done enabled", name));
+        end else if (irq_cycle <= end_cycle || irq_cycle > end_cycle + 3) begin
+          tb_fail($sformatf("%s: irq_o for done first seen high on E%s%0d, expected E+1 to E+3",
+                            name, irq_cycle < end_cycle ? "" : "+", irq_cycle - end_cycle));
+        end
+        wait_abort_done(engine, job.tag, 0);
+        finish_job(engine, job, frame);
+        if (!job.aborted) begin
+          int unsigned marked = tme_model_marked_count();
+          int unsigned budget_stops = tme_model_budget_count();
+          if (done_info != {16'(marked), 16'(job.tag)}) begin
+            tb_fail($sformatf("%s: DONE_INFO 0x%08h, the model gives %0d marked CTUs", name,
+                              done_info, marked));
+          end
+          if (budget_info != budget_stops) begin
+            tb_fail($sformatf("%s: BUDGET_INFO 0x%08h, the model gives %0d", name, budget_info,
+                              budget_stops));
+          end
+          if (end_status[IntBudgetStop] != (budget_stops != 0)) begin
+            tb_fail($sformatf("%s: INT_STATUS 0x%08h, the model gives %0d budget-stopped CTUs",
+                              name, end_status, budget_stops));
+          end
+        end
+      end
+      apb_read_check(engine, RegStatus, 0);
+
+      // The other engine ran across E and saw nothing of the abort
+      finish_job(other, other_job, frame);
+      release_job_end(other);
+      check_frame_field(frame);
+      if (other_job.records.size() == 0 || other_job.records[0].last_cycle <= end_cycle) begin
+        tb_fail($sformatf("%s: %s took its last beat on edge %0d, not after E", name,
+                          engines[other].name,
+                          other_job.records.size() ? other_job.records[0].last_cycle : -1));
+      end
+      apb_read_check(other, RegAbortInfo, other_abort);
+      apb_read_check(other, RegIntStatus, 1 << IntDone);
+      apb_read_check(other, RegDoneInfo, {16'h0, 16'(other_job.tag)});
+      apb_read_check(other, RegStatus, 0);
+      apb_write(engine, RegIntEnable, 0);
+      $display("%s: %s, irq_o %s", name, stops ? "job stopped" : "job completed",
+               irq_cycle < 0 ? "low up to E+8" :
+               $sformatf("seen high on E+%0d", irq_cycle - end_cycle));
+    endtask
+
+    // Each engine in turn ends its job while the other runs, with the ABORT on the edge before
+    // the earlier end, on it, on the edge before the later end, on it and on the two after it
+    task test_abort_ends_apart();
+      int unsigned count = 0;
+      setup_tables(program_small());
+      foreach (engines[e]) dram_plain(e);
+      for (int k = 1; k <= 4; k++) begin
+        for (int sign = -1; sign <= 1; sign += 2) begin
+          int offsets[6] = '{-k - 1, -k, -1, 0, 1, 2};
+          foreach (offsets[o]) begin
+            if (k == 1 && o == 1) continue;
+            abort_ends_apart(count++ % 2, sign * k, offsets[o]);
+          end
+        end
       end
     endtask
 
