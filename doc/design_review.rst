@@ -161,7 +161,11 @@ yet, and a test marked failing is in the known-issues list of the README.
        abort with nothing running), ``top_abort`` and ``top_abort_job_end`` in
        both builds, which aim the ABORT at every edge from before to after the
        job's last record beat and last write response, and
-       ``tile2_abort_job_end``. Passing.
+       ``tile2_abort_job_end``. ``top_abort_ends_apart`` and
+       ``top_abort_ends_apart_ctus`` in both builds and
+       ``tile2_abort_ends_apart`` take the last beat and the last write
+       response up to four edges apart (16 in jobs of several CTUs) and aim
+       the ABORT from before the earlier to after the later. Passing.
 
 Review of bi-prediction and the refinement metric
 -------------------------------------------------
