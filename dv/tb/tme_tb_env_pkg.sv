@@ -4,6 +4,290 @@ package tme_tb_env_pkg;
   import tme_tb_pkg::*;
   import tme_tb_check_pkg::*;
 
+  // One APB access as the port monitor saw it complete
+  typedef struct {
+    longint at;
+    int unsigned addr;
+    bit write;
+    logic [31:0] wdata;
+    logic [31:0] rdata;
+    bit slverr;
+  } tme_access_t;
+
+  // Log of the ports, sampled every edge. Sample k holds the port values just before edge k
+  // (bench.cycle k), so a handshake on edge k is in sample k and a register written on edge k
+  // shows from sample k + 1. A testbench with several engines gives each a monitor of its own
+  // through sample().
+  class tme_port_monitor;
+    event tick;
+    longint sampled_edge;
+    tme_access_t accesses[$];
+    longint irq_edges[$];
+    bit irq_levels[$];
+    longint ar_starts[$];
+    longint aw_starts[$];
+    longint record_rises[$];
+    longint error_b[$];
+    int unsigned records[int unsigned];
+    longint record_edge[int unsigned];
+    int unsigned bursts[int unsigned];
+    longint burst_edge[int unsigned];
+    tme_job watched[$];
+    int reads_open;
+    int writes_open;
+    int beats_owed;
+    int unsigned record_beat;
+    int unsigned record_tag;
+    logic t_valid;
+    logic t_ready;
+    longint last_response;
+    longint last_beat;
+    int unsigned reset_rises;
+    longint ready_samples;
+    int unsigned checks;
+
+    virtual function tme_port_sample_t sample();
+      return bench.ports;
+    endfunction
+
+    task run();
+      tme_port_sample_t now;
+      tme_port_sample_t last;
+      int unsigned field_addrs[$];
+      @(bench.tick);
+      last = sample();
+      forever begin
+        @(bench.tick);
+        now = sample();
+        sampled_edge = bench.cycle;
+
+        // RREADY and BREADY low in reset, still low on the first edge after it, high from then on
+        if (now.rst_n !== 1'b1) begin
+          if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
+            tb_fail($sformatf("edge %0d: RREADY %b BREADY %b in reset", sampled_edge, now.r_ready,
+                              now.b_ready));
+          end
+        end else if (last.rst_n !== 1'b1) begin
+          reset_rises++;
+          if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
+            tb_fail($sformatf("edge %0d: RREADY %b BREADY %b before the first edge after reset",
+                              sampled_edge, now.r_ready, now.b_ready));
+          end
+        end else if (now.r_ready !== 1'b1 || now.b_ready !== 1'b1) begin
+          tb_fail($sformatf("edge %0d: RREADY %b BREADY %b with rst_ni high since edge %0d",
+                            sampled_edge, now.r_ready, now.b_ready, sampled_edge - 1));
+        end else begin
+          ready_samples++;
+        end
+
+        // Interrupt line, logged by the edge that changed it
+        if (now.irq !== last.irq) begin
+          irq_edges.push_back(sampled_edge - 1);
+          irq_levels.push_back(now.irq === 1'b1);
+        end
+
+        if (now.rst_n === 1'b1) begin
+          if (now.psel && now.penable && now.pready) begin
+            accesses.push_back('{sampled_edge, now.paddr, now.pwrite, now.pwdata, now.prdata,
+                                 now.pslverr});
+          end
+
+          // A burst starts where a valid is high that is not an offer held from the sample before
+          if (now.ar_valid && !(last.ar_valid && !last.ar_ready)) ar_starts.push_back(sampled_edge);
+          if (now.aw_valid && !(last.aw_valid && !last.aw_ready)) aw_starts.push_back(sampled_edge);
+          if (now.t_valid && !last.t_valid && record_beat == 0) record_rises.push_back(sampled_edge);
+
+          // Handshakes
+          if (now.ar_valid && now.ar_ready) reads_open++;
+          if (now.r_valid && now.r_ready) begin
+            last_response = sampled_edge;
+            if (now.r_last) reads_open--;
+          end
+          if (now.aw_valid && now.aw_ready) begin
+            writes_open++;
+            beats_owed += int'(now.aw_len) + 1;
+            field_addrs.push_back(now.aw_addr);
+          end
+          if (now.w_valid && now.w_ready) beats_owed--;
+          if (now.b_valid && now.b_ready) begin
+            int unsigned addr = field_addrs.size() > 0 ? field_addrs.pop_front() : 0;
+            last_response = sampled_edge;
+            writes_open--;
+            if (now.b_resp != AxiRespOkay) error_b.push_back(sampled_edge);
+            foreach (watched[i]) begin
+              tme_job job = watched[i];
+              if (addr >= job.fout_base && addr < job.fout_base + job.block_rows() * job.fout_stride)
+              begin
+                bursts[job.tag] = count(bursts, job.tag) + 1;
+                burst_edge[job.tag] = sampled_edge;
+              end
+            end
+          end
+          if (now.t_valid && now.t_ready) begin
+            if (record_beat == 0) record_tag = now.t_tag;
+            last_beat = sampled_edge;
+            record_beat++;
+            if (record_beat == TbCfg.RecordBeats) begin
+              record_beat = 0;
+              records[record_tag] = count(records, record_tag) + 1;
+              record_edge[record_tag] = sampled_edge;
+            end
+          end
+        end else begin
+          reads_open = 0;
+          writes_open = 0;
+          beats_owed = 0;
+          record_beat = 0;
+          field_addrs.delete();
+        end
+        t_valid = now.t_valid;
+        t_ready = now.t_ready;
+        last = now;
+        ->tick;
+      end
+    endtask
+
+    function int unsigned count(const ref int unsigned counts[int unsigned], int unsigned tag);
+      return counts.exists(tag) ? counts[tag] : 0;
+    endfunction
+
+    // The tests' APB tasks return on the tick of the completing edge, which may run ahead of
+    // the monitor's sample of that edge
+    task sync();
+      while (sampled_edge < bench.cycle) @(tick);
+    endtask
+
+    task wait_for(longint target);
+      sync();
+      while (sampled_edge < target) @(tick);
+    endtask
+
+    // Level of irq_o in sample k
+    function bit irq_at(longint sample);
+      bit level = 0;
+      foreach (irq_edges[i]) begin
+        if (irq_edges[i] < sample) level = irq_levels[i];
+      end
+      return level;
+    endfunction
+
+    // irq_o changes to level on the target edge, and on no edge from first up to it
+    task irq_on(longint target, bit level, string what, longint first = -1);
+      wait_for(target + 1);
+      checks++;
+      if (irq_at(target) == level || irq_at(target + 1) != level) begin
+        tb_fail($sformatf("%s on edge %0d: irq_o should change to %0b there, is %0b before, %0b after",
+                          what, target, level, irq_at(target), irq_at(target + 1)));
+      end
+      foreach (irq_edges[i]) begin
+        if (first >= 0 && irq_edges[i] >= first && irq_edges[i] < target) begin
+          tb_fail($sformatf("%s: irq_o changed on edge %0d, before edge %0d", what, irq_edges[i],
+                            target));
+        end
+      end
+    endtask
+
+    // irq_o stays at its level from edge first to edge last
+    task irq_still(longint first, longint last, string what);
+      wait_for(last + 1);
+      checks++;
+      foreach (irq_edges[i]) begin
+        if (irq_edges[i] >= first && irq_edges[i] <= last) begin
+          tb_fail($sformatf("%s: irq_o changed on edge %0d", what, irq_edges[i]));
+        end
+      end
+    endtask
+
+    // Edge from first to last on which irq_o rises, or -1
+    task irq_rise(longint first, longint last, string what, output longint rise);
+      wait_for(last + 1);
+      checks++;
+      rise = -1;
+      if (irq_at(first)) begin
+        tb_fail($sformatf("%s: irq_o already high before edge %0d", what, first));
+        return;
+      end
+      foreach (irq_edges[i]) begin
+        if (irq_edges[i] >= first && irq_edges[i] <= last && irq_levels[i] && rise < 0) begin
+          rise = irq_edges[i];
+        end
+      end
+      if (rise < 0) begin
+        tb_fail($sformatf("%s: irq_o did not rise from edge %0d to edge %0d", what, first, last));
+      end
+    endtask
+
+    // First edge after edge first on which irq_o rises, or -1 so far
+    function longint irq_rise_after(longint first);
+      foreach (irq_edges[i]) begin
+        if (irq_edges[i] > first && irq_levels[i]) return irq_edges[i];
+      end
+      return -1;
+    endfunction
+
+    // Completion edge of the last access to an address
+    function longint last_access(int unsigned addr, bit write);
+      for (int i = accesses.size() - 1; i >= 0; i--) begin
+        if (accesses[i].addr == addr && accesses[i].write == write) return accesses[i].at;
+      end
+      return -1;
+    endfunction
+
+    // APB requests given to the requester at once complete three edges apart, because it
+    // starts a setup phase on the edge after it takes a request
+    task send(tme_apb_request requests[$], output longint edges[$]);
+      int unsigned first;
+      sync();
+      first = accesses.size();
+      foreach (requests[i]) bench.apb.put(requests[i]);
+      while (!requests[$].done || accesses.size() < first + requests.size()) @(tick);
+      edges.delete();
+      foreach (requests[i]) begin
+        tme_access_t access = accesses[first+i];
+        if (access.addr != requests[i].addr || access.write != requests[i].write) begin
+          $fatal(1, "APB monitor out of step with the requests at edge %0d", access.at);
+        end
+        edges.push_back(access.at);
+      end
+    endtask
+
+    // One access completing on the target edge, given to the requester three edges before it
+    task access_at(longint target, bit write, int unsigned addr, logic [31:0] wdata,
+                   output logic [31:0] rdata, output bit slverr);
+      longint edges[$];
+      sync();
+      if (sampled_edge > target - 3) begin
+        tb_fail($sformatf("APB access to 0x%03h cannot complete on edge %0d, edge %0d has passed",
+                          addr, target, sampled_edge));
+      end
+      wait_for(target - 3);
+      send('{request(write, addr, wdata)}, edges);
+      rdata  = accesses[$].rdata;
+      slverr = accesses[$].slverr;
+      if (edges[0] != target) begin
+        tb_fail($sformatf("APB access to 0x%03h completed on edge %0d, the check needs edge %0d",
+                          addr, edges[0], target));
+      end
+    endtask
+
+    function tme_apb_request request(bit write, int unsigned addr, logic [31:0] wdata = '0);
+      tme_apb_request r = new();
+      r.write = write;
+      r.addr  = addr;
+      r.wdata = wdata;
+      return r;
+    endfunction
+
+    // Register value check with a named edge
+    function void check_value(string what, logic [31:0] seen, logic [31:0] expected,
+                              logic [31:0] mask = '1);
+      checks++;
+      if ((seen & mask) != (expected & mask)) begin
+        tb_fail($sformatf("%s: 0x%08h, expected 0x%08h (mask 0x%08h)", what, seen, expected, mask));
+      end
+    endfunction
+  endclass
+
   class tme_env;
     tme_dram_state dram;
     tme_sink_state sink;

@@ -1,237 +1,16 @@
 // Timing rules of the interface checked at the ports, edge by edge
 
-// Sample k of the monitor holds the port values just before edge k (bench.cycle k). A handshake
-// on edge k is therefore in sample k, and a register written on edge k shows from sample k + 1.
-typedef struct {
-  longint at;
-  int unsigned addr;
-  bit write;
-  logic [31:0] wdata;
-  logic [31:0] rdata;
-  bit slverr;
-} timing_access_t;
-
-// Monitor state and logs
-event timing_tick;
-longint timing_edge;
-timing_access_t timing_accesses[$];
-longint timing_irq_edges[$];
-bit timing_irq_levels[$];
-longint timing_ar_starts[$];
-longint timing_aw_starts[$];
-longint timing_record_rises[$];
-longint timing_error_b[$];
-int unsigned timing_records[int unsigned];
-longint timing_record_edge[int unsigned];
-int unsigned timing_bursts[int unsigned];
-longint timing_burst_edge[int unsigned];
-tme_job timing_watched[$];
-int timing_reads_open;
-int timing_writes_open;
-int timing_beats_owed;
-int unsigned timing_record_beat;
-int unsigned timing_record_tag;
-logic timing_t_valid;
-logic timing_t_ready;
-longint timing_last_response;
-longint timing_last_beat;
-int unsigned timing_reset_rises;
-longint timing_ready_samples;
+// Port monitor and what the tests measure with it
+tme_port_monitor timing = new();
 longint timing_latency = -1;
 longint timing_first_read = -1;
 longint timing_record_offset = -1;
 int unsigned timing_read_delay;
-int unsigned timing_checks;
 
-task timing_monitor();
-  tme_port_sample_t now;
-  tme_port_sample_t last;
-  int unsigned field_addrs[$];
-  @(bench.tick);
-  last = bench.ports;
-  forever begin
-    @(bench.tick);
-    now = bench.ports;
-    timing_edge = bench.cycle;
-
-    // RREADY and BREADY low in reset, still low on the first edge after it, high from then on
-    if (now.rst_n !== 1'b1) begin
-      if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
-        tb_fail($sformatf("edge %0d: RREADY %b BREADY %b in reset", timing_edge, now.r_ready,
-                          now.b_ready));
-      end
-    end else if (last.rst_n !== 1'b1) begin
-      timing_reset_rises++;
-      if (now.r_ready !== 1'b0 || now.b_ready !== 1'b0) begin
-        tb_fail($sformatf("edge %0d: RREADY %b BREADY %b before the first edge after reset",
-                          timing_edge, now.r_ready, now.b_ready));
-      end
-    end else if (now.r_ready !== 1'b1 || now.b_ready !== 1'b1) begin
-      tb_fail($sformatf("edge %0d: RREADY %b BREADY %b with rst_ni high since edge %0d",
-                        timing_edge, now.r_ready, now.b_ready, timing_edge - 1));
-    end else begin
-      timing_ready_samples++;
-    end
-
-    // Interrupt line, logged by the edge that changed it
-    if (now.irq !== last.irq) begin
-      timing_irq_edges.push_back(timing_edge - 1);
-      timing_irq_levels.push_back(now.irq === 1'b1);
-    end
-
-    if (now.rst_n === 1'b1) begin
-      if (now.psel && now.penable && now.pready) begin
-        timing_accesses.push_back('{timing_edge, now.paddr, now.pwrite, now.pwdata, now.prdata,
-                                    now.pslverr});
-      end
-
-      // A burst starts where a valid is high that is not an offer held from the sample before
-      if (now.ar_valid && !(last.ar_valid && !last.ar_ready)) begin
-        timing_ar_starts.push_back(timing_edge);
-      end
-      if (now.aw_valid && !(last.aw_valid && !last.aw_ready)) begin
-        timing_aw_starts.push_back(timing_edge);
-      end
-      if (now.t_valid && !last.t_valid && timing_record_beat == 0) begin
-        timing_record_rises.push_back(timing_edge);
-      end
-
-      // Handshakes
-      if (now.ar_valid && now.ar_ready) timing_reads_open++;
-      if (now.r_valid && now.r_ready) begin
-        timing_last_response = timing_edge;
-        if (now.r_last) timing_reads_open--;
-      end
-      if (now.aw_valid && now.aw_ready) begin
-        timing_writes_open++;
-        timing_beats_owed += int'(now.aw_len) + 1;
-        field_addrs.push_back(now.aw_addr);
-      end
-      if (now.w_valid && now.w_ready) timing_beats_owed--;
-      if (now.b_valid && now.b_ready) begin
-        int unsigned addr = field_addrs.size() > 0 ? field_addrs.pop_front() : 0;
-        timing_last_response = timing_edge;
-        timing_writes_open--;
-        if (now.b_resp != AxiRespOkay) timing_error_b.push_back(timing_edge);
-        foreach (timing_watched[i]) begin
-          tme_job job = timing_watched[i];
-          if (addr >= job.fout_base && addr < job.fout_base + job.block_rows() * job.fout_stride)
-          begin
-            timing_bursts[job.tag] = timing_count(timing_bursts, job.tag) + 1;
-            timing_burst_edge[job.tag] = timing_edge;
-          end
-        end
-      end
-      if (now.t_valid && now.t_ready) begin
-        if (timing_record_beat == 0) timing_record_tag = now.t_tag;
-        timing_last_beat = timing_edge;
-        timing_record_beat++;
-        if (timing_record_beat == TbCfg.RecordBeats) begin
-          timing_record_beat = 0;
-          timing_records[timing_record_tag] = timing_count(timing_records, timing_record_tag) + 1;
-          timing_record_edge[timing_record_tag] = timing_edge;
-        end
-      end
-    end else begin
-      timing_reads_open = 0;
-      timing_writes_open = 0;
-      timing_beats_owed = 0;
-      timing_record_beat = 0;
-      field_addrs.delete();
-    end
-    timing_t_valid = now.t_valid;
-    timing_t_ready = now.t_ready;
-    last = now;
-    ->timing_tick;
-  end
-endtask
-
-function int unsigned timing_count(const ref int unsigned counts[int unsigned], int unsigned tag);
-  return counts.exists(tag) ? counts[tag] : 0;
-endfunction
-
-// The environment's APB tasks return on the tick of the completing edge, which may run ahead
-// of the monitor's sample of that edge
-task timing_sync();
-  while (timing_edge < bench.cycle) @(timing_tick);
-endtask
-
-task timing_wait(longint target);
-  timing_sync();
-  while (timing_edge < target) @(timing_tick);
-endtask
-
-// Level of irq_o in sample k
-function bit timing_irq_at(longint sample);
-  bit level = 0;
-  foreach (timing_irq_edges[i]) begin
-    if (timing_irq_edges[i] < sample) level = timing_irq_levels[i];
-  end
-  return level;
-endfunction
-
-// irq_o changes to level on the target edge, and on no edge from first up to it
-task timing_irq_on(longint target, bit level, string what, longint first = -1);
-  timing_wait(target + 1);
-  timing_checks++;
-  if (timing_irq_at(target) == level || timing_irq_at(target + 1) != level) begin
-    tb_fail($sformatf("%s on edge %0d: irq_o should change to %0b there, is %0b before, %0b after",
-                      what, target, level, timing_irq_at(target), timing_irq_at(target + 1)));
-  end
-  foreach (timing_irq_edges[i]) begin
-    if (first >= 0 && timing_irq_edges[i] >= first && timing_irq_edges[i] < target) begin
-      tb_fail($sformatf("%s: irq_o changed on edge %0d, before edge %0d", what, timing_irq_edges[i],
-                        target));
-    end
-  end
-endtask
-
-// irq_o stays at its level from edge first to edge last
-task timing_irq_still(longint first, longint last, string what);
-  timing_wait(last + 1);
-  timing_checks++;
-  foreach (timing_irq_edges[i]) begin
-    if (timing_irq_edges[i] >= first && timing_irq_edges[i] <= last) begin
-      tb_fail($sformatf("%s: irq_o changed on edge %0d", what, timing_irq_edges[i]));
-    end
-  end
-endtask
-
-// Edge from first to last on which irq_o rises, or -1
-task timing_irq_rise(longint first, longint last, string what, output longint rise);
-  timing_wait(last + 1);
-  timing_checks++;
-  rise = -1;
-  if (timing_irq_at(first)) begin
-    tb_fail($sformatf("%s: irq_o already high before edge %0d", what, first));
-    return;
-  end
-  foreach (timing_irq_edges[i]) begin
-    if (timing_irq_edges[i] >= first && timing_irq_edges[i] <= last && timing_irq_levels[i] &&
-        rise < 0) begin
-      rise = timing_irq_edges[i];
-    end
-  end
-  if (rise < 0) begin
-    tb_fail($sformatf("%s: irq_o did not rise from edge %0d to edge %0d", what, first, last));
-  end
-endtask
-
-// APB requests given to the model at once complete three edges apart, because the model starts
-// a setup phase on the edge after it takes a request. Writes are mirrored to the model.
+// APB requests given to the requester at once, each write mirrored to the model
 task timing_send(tme_apb_request requests[$], output longint edges[$]);
-  int unsigned first;
-  timing_sync();
-  first = timing_accesses.size();
-  foreach (requests[i]) bench.apb.put(requests[i]);
-  while (!requests[$].done || timing_accesses.size() < first + requests.size()) @(timing_tick);
-  edges.delete();
+  timing.send(requests, edges);
   foreach (requests[i]) begin
-    timing_access_t access = timing_accesses[first+i];
-    if (access.addr != requests[i].addr || access.write != requests[i].write) begin
-      $fatal(1, "APB monitor out of step with the requests at edge %0d", access.at);
-    end
-    edges.push_back(access.at);
     if (requests[i].write) begin
       tme_model_apb_write(requests[i].addr, requests[i].wdata);
       if (requests[i].slverr) tme_model_apb_refused();
@@ -240,29 +19,16 @@ task timing_send(tme_apb_request requests[$], output longint edges[$]);
 endtask
 
 function tme_apb_request timing_request(bit write, int unsigned addr, logic [31:0] wdata = '0);
-  tme_apb_request request = new();
-  request.write = write;
-  request.addr  = addr;
-  request.wdata = wdata;
-  return request;
+  return timing.request(write, addr, wdata);
 endfunction
 
-// One access completing on the target edge, given to the model three edges before it
+// One access completing on the target edge
 task timing_at(longint target, bit write, int unsigned addr, logic [31:0] wdata,
                output logic [31:0] rdata, output bit slverr);
-  longint edges[$];
-  timing_sync();
-  if (timing_edge > target - 3) begin
-    tb_fail($sformatf("APB access to 0x%03h cannot complete on edge %0d, edge %0d has passed",
-                      addr, target, timing_edge));
-  end
-  timing_wait(target - 3);
-  timing_send('{timing_request(write, addr, wdata)}, edges);
-  rdata  = timing_accesses[$].rdata;
-  slverr = timing_accesses[$].slverr;
-  if (edges[0] != target) begin
-    tb_fail($sformatf("APB access to 0x%03h completed on edge %0d, the check needs edge %0d", addr,
-                      edges[0], target));
+  timing.access_at(target, write, addr, wdata, rdata, slverr);
+  if (write) begin
+    tme_model_apb_write(addr, wdata);
+    if (slverr) tme_model_apb_refused();
   end
 endtask
 
@@ -280,30 +46,11 @@ task timing_write_read(int unsigned write_addr, logic [31:0] wdata, int unsigned
   end
 endtask
 
-// Completion edge of the last access to an address
-function longint timing_last_access(int unsigned addr, bit write);
-  for (int i = timing_accesses.size() - 1; i >= 0; i--) begin
-    if (timing_accesses[i].addr == addr && timing_accesses[i].write == write) begin
-      return timing_accesses[i].at;
-    end
-  end
-  return -1;
-endfunction
-
-// Register value check with a named edge
-function void timing_expect(string what, logic [31:0] seen, logic [31:0] expected,
-                            logic [31:0] mask = '1);
-  timing_checks++;
-  if ((seen & mask) != (expected & mask)) begin
-    tb_fail($sformatf("%s: 0x%08h, expected 0x%08h (mask 0x%08h)", what, seen, expected, mask));
-  end
-endfunction
-
 task timing_push(tme_job job, output longint push_edge);
-  timing_watched.push_back(job);
+  timing.watched.push_back(job);
   push_job(job);
-  timing_sync();
-  push_edge = timing_last_access(RegPush, 1);
+  timing.sync();
+  push_edge = timing.last_access(RegPush, 1);
 endtask
 
 task timing_clear_status();
@@ -318,18 +65,18 @@ task timing_job_end(tme_job job, int unsigned info_addr, logic [31:0] expected, 
   int unsigned bursts = job.tile_count() * job.block_rows();
   logic [31:0] data;
   bit slverr;
-  while (timing_count(timing_records, job.tag) < job.ctus() ||
-         timing_count(timing_bursts, job.tag) < bursts) begin
-    @(timing_tick);
+  while (timing.count(timing.records, job.tag) < job.ctus() ||
+         timing.count(timing.bursts, job.tag) < bursts) begin
+    @(timing.tick);
   end
-  end_edge = timing_record_edge[job.tag] > timing_burst_edge[job.tag] ?
-      timing_record_edge[job.tag] : timing_burst_edge[job.tag];
+  end_edge = timing.record_edge[job.tag] > timing.burst_edge[job.tag] ?
+      timing.record_edge[job.tag] : timing.burst_edge[job.tag];
   if (timing_read_delay > 0) begin
     timing_at(end_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
-    timing_expect($sformatf("job %0d ends on edge %0d, register 0x%03h on edge %0d", job.tag,
+    timing.check_value($sformatf("job %0d ends on edge %0d, register 0x%03h on edge %0d", job.tag,
                             end_edge, info_addr, end_edge + 2), data, expected, mask);
   end
-  timing_irq_rise(end_edge, end_edge + 2, $sformatf("done of job %0d", job.tag), done_edge);
+  timing.irq_rise(end_edge, end_edge + 2, $sformatf("done of job %0d", job.tag), done_edge);
   $display("job %0d: ends on edge %0d, done on edge %0d", job.tag, end_edge, done_edge);
 endtask
 
@@ -345,10 +92,10 @@ endtask
 // STEP reads that complete after the head edge and by edge last
 function int unsigned timing_step_reads(longint head, longint last);
   int unsigned count = 0;
-  foreach (timing_accesses[i]) begin
-    if (!timing_accesses[i].write && timing_accesses[i].addr >= RegStep &&
-        timing_accesses[i].addr < RegStep + 'h400 && timing_accesses[i].at > head &&
-        timing_accesses[i].at <= last) begin
+  foreach (timing.accesses[i]) begin
+    if (!timing.accesses[i].write && timing.accesses[i].addr >= RegStep &&
+        timing.accesses[i].addr < RegStep + 'h400 && timing.accesses[i].at > head &&
+        timing.accesses[i].at <= last) begin
       count++;
     end
   end
@@ -373,7 +120,7 @@ function void timing_check_start(tme_job job, longint start, longint head, longi
   longint limit = timing_validation_limit(head);
   longint low = free > head ? free : head;
   longint high = free > limit ? free : limit;
-  timing_checks++;
+  timing.checks++;
   if (start < low || start > high) begin
     tb_fail($sformatf("job %0d at the head on edge %0d, free from edge %0d, %0d STEP reads: %s",
                       job.tag, head, free, timing_step_reads(head, start),
@@ -400,7 +147,7 @@ task timing_step_burst(int unsigned count);
     if (requests[i].slverr) begin
       tb_fail($sformatf("STEP read 0x%03h answered PSLVERR", requests[i].addr));
     end
-    timing_expect($sformatf("STEP word 0x%03h", requests[i].addr), requests[i].rdata, expected);
+    timing.check_value($sformatf("STEP word 0x%03h", requests[i].addr), requests[i].rdata, expected);
   end
 endtask
 
@@ -432,16 +179,16 @@ task timing_unaligned();
       apb_read(words[i], held);
       apb_write(words[i] + low, ~held, 1);
       apb_read(words[i] + low, data, 1);
-      timing_expect($sformatf("read of 0x%03h", words[i] + low), data, 0);
+      timing.check_value($sformatf("read of 0x%03h", words[i] + low), data, 0);
       apb_read(words[i], data);
-      timing_expect($sformatf("0x%03h after a write to 0x%03h", words[i], words[i] + low), data,
+      timing.check_value($sformatf("0x%03h after a write to 0x%03h", words[i], words[i] + low), data,
                     held);
     end
   end
   foreach (fixed[i]) begin
     for (int unsigned low = 1; low < 4; low++) begin
       apb_read(fixed[i] + low, data, 1);
-      timing_expect($sformatf("read of 0x%03h", fixed[i] + low), data, 0);
+      timing.check_value($sformatf("read of 0x%03h", fixed[i] + low), data, 0);
     end
   end
 
@@ -466,52 +213,52 @@ endtask
 task timing_interrupt_lines();
   longint edges[$];
   longint first;
-  first = timing_edge;
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntEnable, 1 << IntAbortDone)}, edges);
-  timing_irq_still(first, edges[0] + 1, "INT_ENABLE set with INT_STATUS clear");
+  timing.irq_still(first, edges[0] + 1, "INT_ENABLE set with INT_STATUS clear");
 
   // Set by the event. ABORT_INFO and INT_STATUS are read right behind the write, which shows
   // them as the first edge after it left them at the earliest.
-  first = timing_edge;
+  first = timing.sampled_edge;
   timing_send('{
               timing_request(1, RegAbort, 32'h0B11),
               timing_request(0, RegAbortInfo),
               timing_request(0, RegIntStatus)
               }, edges);
-  timing_irq_on(edges[0], 1, "ABORT write stopping nothing", first);
-  timing_expect($sformatf("ABORT_INFO read on edge %0d after the write on edge %0d", edges[1],
-                          edges[0]), timing_accesses[$-1].rdata, 32'h0000_0B11);
-  timing_expect($sformatf("INT_STATUS read on edge %0d after the write on edge %0d", edges[2],
-                          edges[0]), timing_accesses[$].rdata, 1 << IntAbortDone);
+  timing.irq_on(edges[0], 1, "ABORT write stopping nothing", first);
+  timing.check_value($sformatf("ABORT_INFO read on edge %0d after the write on edge %0d", edges[1],
+                          edges[0]), timing.accesses[$-1].rdata, 32'h0000_0B11);
+  timing.check_value($sformatf("INT_STATUS read on edge %0d after the write on edge %0d", edges[2],
+                          edges[0]), timing.accesses[$].rdata, 1 << IntAbortDone);
 
   // Cleared by a write of one
-  first = timing_edge;
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntStatus, 1 << IntAbortDone)}, edges);
-  timing_irq_on(edges[0], 0, "INT_STATUS clear of abort-done", first);
+  timing.irq_on(edges[0], 0, "INT_STATUS clear of abort-done", first);
 
   // Disabled: the event sets the bit and irq_o stays low
-  first = timing_edge;
+  first = timing.sampled_edge;
   timing_send('{
               timing_request(1, RegIntEnable, 0),
               timing_request(1, RegAbort, 32'h0B22),
               timing_request(0, RegIntStatus)
               }, edges);
-  timing_irq_still(first, edges[2] + 1, "abort-done set with INT_ENABLE clear");
-  timing_expect("INT_STATUS with abort-done disabled", timing_accesses[$].rdata, 1 << IntAbortDone);
+  timing.irq_still(first, edges[2] + 1, "abort-done set with INT_ENABLE clear");
+  timing.check_value("INT_STATUS with abort-done disabled", timing.accesses[$].rdata, 1 << IntAbortDone);
 
   // Enabled and disabled over the set bit
-  first = timing_edge;
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntEnable, 1 << IntAbortDone)}, edges);
-  timing_irq_on(edges[0], 1, "INT_ENABLE set over a set bit", first);
-  first = timing_edge;
+  timing.irq_on(edges[0], 1, "INT_ENABLE set over a set bit", first);
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntEnable, 1 << IntWriteError)}, edges);
-  timing_irq_on(edges[0], 0, "INT_ENABLE cleared over a set bit", first);
-  first = timing_edge;
+  timing.irq_on(edges[0], 0, "INT_ENABLE cleared over a set bit", first);
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntEnable, 32'h7F)}, edges);
-  timing_irq_on(edges[0], 1, "INT_ENABLE set again", first);
-  first = timing_edge;
+  timing.irq_on(edges[0], 1, "INT_ENABLE set again", first);
+  first = timing.sampled_edge;
   timing_send('{timing_request(1, RegIntStatus, 32'h7F)}, edges);
-  timing_irq_on(edges[0], 0, "INT_STATUS cleared with every bit enabled", first);
+  timing.irq_on(edges[0], 0, "INT_STATUS cleared with every bit enabled", first);
   apb_write(RegIntEnable, 0);
 endtask
 
@@ -544,13 +291,13 @@ task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint 
   timing_job_end(job, info_addr, expected, '1, end_edge, done_edge);
   timing_start_of(job, done_edge, start_edge);
   timing_check_start(job, start_edge, push_edge, 0);
-  foreach (timing_ar_starts[i]) begin
-    if (timing_ar_starts[i] > push_edge && timing_first_read < 0) begin
-      timing_first_read = timing_ar_starts[i] - start_edge;
+  foreach (timing.ar_starts[i]) begin
+    if (timing.ar_starts[i] > push_edge && timing_first_read < 0) begin
+      timing_first_read = timing.ar_starts[i] - start_edge;
     end
-    if (timing_ar_starts[i] > push_edge && timing_ar_starts[i] <= start_edge) begin
+    if (timing.ar_starts[i] > push_edge && timing.ar_starts[i] <= start_edge) begin
       tb_fail($sformatf("job %0d: ARVALID rose in cycle %0d, before the start on edge %0d", job.tag,
-                        timing_ar_starts[i], start_edge));
+                        timing.ar_starts[i], start_edge));
     end
   end
 
@@ -564,7 +311,7 @@ task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint 
     bit shown = timing_read_delay > 0 ? read_edge - timing_read_delay >= start_edge :
         read_edge - 2 >= start_edge;
     bit unsure = timing_read_delay == 0 && read_edge - 1 == start_edge;
-    timing_checks++;
+    timing.checks++;
     if (!unsure && busy != shown) begin
       tb_fail($sformatf("STATUS of job %0d read on edge %0d shows busy %0b, %s", job.tag,
                         read_edge, busy, $sformatf("the job started on edge %0d (limit %0d)",
@@ -594,9 +341,9 @@ task timing_rejected_job(int unsigned steps);
   if (steps > 0) timing_step_burst(steps);
   limit = timing_validation_limit(push_edge) + 2;
   timing_at(limit + timing_read_delay, 0, RegRejectInfo, '0, data, slverr);
-  timing_expect($sformatf("REJECT_INFO of job %0d on edge %0d (pushed on edge %0d)", job.tag,
+  timing.check_value($sformatf("REJECT_INFO of job %0d on edge %0d (pushed on edge %0d)", job.tag,
                           limit, push_edge), data, {12'h0, 4'(RejBudget), 16'(job.tag)});
-  timing_irq_rise(push_edge, limit, $sformatf("rejection of job %0d", job.tag), rise);
+  timing.irq_rise(push_edge, limit, $sformatf("rejection of job %0d", job.tag), rise);
   $display("job %0d: pushed on edge %0d, rejected by edge %0d (limit %0d), REJECT_INFO 0x%08h",
            job.tag, push_edge, rise, limit, data);
   apb_write(RegIntEnable, 0);
@@ -629,14 +376,14 @@ task timing_queue_chain();
 
   // The staging set of the last job again, into a full queue; INT_STATUS is read right behind
   timing_write_read(RegPush, 1, RegIntStatus, edges);
-  if (!timing_accesses[$-1].slverr) tb_fail("a push into a full queue came without PSLVERR");
-  timing_expect($sformatf("INT_STATUS on edge %0d after an overflow on edge %0d", edges[0] + 2,
-                          edges[0]), timing_accesses[$].rdata, 1 << IntOverflow, 1 << IntOverflow);
-  timing_irq_rise(edges[0], edges[0] + 2, "queue overflow", rise);
+  if (!timing.accesses[$-1].slverr) tb_fail("a push into a full queue came without PSLVERR");
+  timing.check_value($sformatf("INT_STATUS on edge %0d after an overflow on edge %0d", edges[0] + 2,
+                          edges[0]), timing.accesses[$].rdata, 1 << IntOverflow, 1 << IntOverflow);
+  timing.irq_rise(edges[0], edges[0] + 2, "queue overflow", rise);
   $display("overflow: push on edge %0d, INT_STATUS.overflow on edge %0d", edges[0], rise);
   timing_send('{timing_request(1, RegIntStatus, 1 << IntOverflow)}, edges);
-  timing_irq_on(edges[0], 0, "INT_STATUS clear of overflow", edges[0]);
-  timing_checks++;
+  timing.irq_on(edges[0], 0, "INT_STATUS clear of overflow", edges[0]);
+  timing.checks++;
   if (chain[0].records.size() == chain[0].ctus()) tb_fail("the slow job ended before the overflow");
 
   foreach (chain[i]) begin
@@ -656,7 +403,7 @@ task timing_queue_chain();
     free = done_edge + 2;
     previous_start = start_edge;
     timing_send('{timing_request(1, RegIntStatus, 1 << IntDone)}, edges);
-    timing_irq_on(edges[0], 0, "INT_STATUS clear of done", edges[0]);
+    timing.irq_on(edges[0], 0, "INT_STATUS clear of done", edges[0]);
   end
   apb_write(RegIntEnable, 0);
   timing_clear_status();
@@ -670,7 +417,7 @@ task timing_write_error(int unsigned info_addr, logic [1:0] resp);
   longint push_edge;
   longint error_edge;
   longint rise;
-  int unsigned errors = timing_error_b.size();
+  int unsigned errors = timing.error_b.size();
   int unsigned addr;
   logic [31:0] data;
   logic [31:0] expected;
@@ -680,13 +427,13 @@ task timing_write_error(int unsigned info_addr, logic [1:0] resp);
   dram.write_error_ranges.push_back('{addr, addr + 16, resp});
   apb_write(RegIntEnable, 1 << IntWriteError);
   timing_push(job, push_edge);
-  while (timing_error_b.size() == errors) @(timing_tick);
-  error_edge = timing_error_b[$];
+  while (timing.error_b.size() == errors) @(timing.tick);
+  error_edge = timing.error_b[$];
   timing_at(error_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
   expected = info_addr == RegErrAddr ? addr : {16'(job.tag), 10'h0, resp, 3'd5, 1'b1};
-  timing_expect($sformatf("register 0x%03h on edge %0d after a B error on edge %0d", info_addr,
+  timing.check_value($sformatf("register 0x%03h on edge %0d after a B error on edge %0d", info_addr,
                           error_edge + 2, error_edge), data, expected);
-  timing_irq_rise(error_edge, error_edge + 2, "write error", rise);
+  timing.irq_rise(error_edge, error_edge + 2, "write error", rise);
   $display("write error: B on edge %0d, INT_STATUS on edge %0d, 0x%03h 0x%08h", error_edge, rise,
            info_addr, data);
   finish_job(job);
@@ -731,29 +478,29 @@ task timing_abort(int kind);
     0, 1, 2, 3: timing_at(start_edge + 1 + kind, 1, RegAbort, job.tag, data, slverr);
     4: begin
       int unsigned count;
-      while (timing_count(timing_records, job.tag) < 1) @(timing_tick);
-      timing_wait(timing_edge + 20 + rng.below(200));
-      count = timing_ar_starts.size();
-      while (timing_ar_starts.size() < count + 3) @(timing_tick);
+      while (timing.count(timing.records, job.tag) < 1) @(timing.tick);
+      timing.wait_for(timing.sampled_edge + 20 + rng.below(200));
+      count = timing.ar_starts.size();
+      while (timing.ar_starts.size() < count + 3) @(timing.tick);
       apb_write(RegAbort, job.tag);
     end
     5: begin
-      while (!(timing_record_tag == job.tag && timing_record_beat >= TbCfg.RecordBeats / 3)) begin
-        @(timing_tick);
+      while (!(timing.record_tag == job.tag && timing.record_beat >= TbCfg.RecordBeats / 3)) begin
+        @(timing.tick);
       end
       sink.ready_pct = 0;
-      while (!(timing_t_valid && !timing_t_ready)) @(timing_tick);
-      timing_wait(timing_edge + 10);
+      while (!(timing.t_valid && !timing.t_ready)) @(timing.tick);
+      timing.wait_for(timing.sampled_edge + 10);
       apb_write(RegAbort, job.tag);
     end
     6: begin
-      while (!(timing_record_tag == job.tag && timing_record_beat >= TbCfg.RecordBeats / 2)) begin
-        @(timing_tick);
+      while (!(timing.record_tag == job.tag && timing.record_beat >= TbCfg.RecordBeats / 2)) begin
+        @(timing.tick);
       end
       apb_write(RegAbort, job.tag);
-      foreach (timing_record_rises[i]) begin
-        if (timing_record_rises[i] > push_edge && timing_record_offset < 0) begin
-          timing_record_offset = timing_record_rises[i] - push_edge;
+      foreach (timing.record_rises[i]) begin
+        if (timing.record_rises[i] > push_edge && timing_record_offset < 0) begin
+          timing_record_offset = timing.record_rises[i] - push_edge;
         end
       end
     end
@@ -765,9 +512,9 @@ task timing_abort(int kind);
                 slverr);
     end
   endcase
-  abort_edge = timing_last_access(RegAbort, 1);
+  abort_edge = timing.last_access(RegAbort, 1);
   if (kind == 5) begin
-    timing_wait(abort_edge + 60);
+    timing.wait_for(abort_edge + 60);
     sink.ready_pct = 100;
   end
 
@@ -780,70 +527,70 @@ task timing_abort(int kind);
   // Abort-done once every burst issued has its response and the record under way has ended
   done_edge = -1;
   while (done_edge < 0) begin
-    @(timing_tick);
-    foreach (timing_irq_edges[i]) begin
-      if (timing_irq_edges[i] >= abort_edge && timing_irq_levels[i]) begin
-        done_edge = timing_irq_edges[i];
+    @(timing.tick);
+    foreach (timing.irq_edges[i]) begin
+      if (timing.irq_edges[i] >= abort_edge && timing.irq_levels[i]) begin
+        done_edge = timing.irq_edges[i];
       end
     end
-    if (timing_edge > abort_edge + 200_000) begin
+    if (timing.sampled_edge > abort_edge + 200_000) begin
       tb_fail($sformatf("no abort-done within 200,000 edges of the ABORT on edge %0d", abort_edge));
       break;
     end
   end
-  timing_wait(done_edge + 200);
+  timing.wait_for(done_edge + 200);
 
   held = 0;
-  foreach (timing_ar_starts[i]) begin
-    if (timing_ar_starts[i] > abort_edge - 8 && timing_ar_starts[i] < address_cut) held++;
+  foreach (timing.ar_starts[i]) begin
+    if (timing.ar_starts[i] > abort_edge - 8 && timing.ar_starts[i] < address_cut) held++;
   end
   $display("abort %s: pushed on edge %0d, ABORT on edge %0d, abort-done on edge %0d", names[kind],
            push_edge, abort_edge, done_edge);
   $display("  %0d AR starts in the 8 cycles before the cut, %0d of %0d records", held,
-           timing_count(timing_records, job.tag), job.ctus());
-  foreach (timing_record_rises[i]) begin
-    if (timing_record_rises[i] > push_edge) begin
-      $display("  a record of the job rose in cycle %0d", timing_record_rises[i]);
+           timing.count(timing.records, job.tag), job.ctus());
+  foreach (timing.record_rises[i]) begin
+    if (timing.record_rises[i] > push_edge) begin
+      $display("  a record of the job rose in cycle %0d", timing.record_rises[i]);
     end
   end
-  timing_checks += 6;
-  foreach (timing_ar_starts[i]) begin
-    if (timing_ar_starts[i] >= address_cut) begin
+  timing.checks += 6;
+  foreach (timing.ar_starts[i]) begin
+    if (timing.ar_starts[i] >= address_cut) begin
       tb_fail($sformatf("abort %s on edge %0d: a read burst starts in cycle %0d", names[kind],
-                        abort_edge, timing_ar_starts[i]));
+                        abort_edge, timing.ar_starts[i]));
     end
   end
-  foreach (timing_aw_starts[i]) begin
-    if (timing_aw_starts[i] >= address_cut) begin
+  foreach (timing.aw_starts[i]) begin
+    if (timing.aw_starts[i] >= address_cut) begin
       tb_fail($sformatf("abort %s on edge %0d: a write burst starts in cycle %0d", names[kind],
-                        abort_edge, timing_aw_starts[i]));
+                        abort_edge, timing.aw_starts[i]));
     end
   end
-  foreach (timing_record_rises[i]) begin
-    if (timing_record_rises[i] >= record_cut) begin
+  foreach (timing.record_rises[i]) begin
+    if (timing.record_rises[i] >= record_cut) begin
       tb_fail($sformatf("abort %s on edge %0d: TVALID rises for a record in cycle %0d", names[kind],
-                        abort_edge, timing_record_rises[i]));
+                        abort_edge, timing.record_rises[i]));
     end
   end
-  if (timing_reads_open != 0 || timing_writes_open != 0 || timing_beats_owed != 0) begin
+  if (timing.reads_open != 0 || timing.writes_open != 0 || timing.beats_owed != 0) begin
     tb_fail($sformatf("abort %s: %0d reads, %0d writes and %0d W beats open after abort-done",
-                      names[kind], timing_reads_open, timing_writes_open, timing_beats_owed));
+                      names[kind], timing.reads_open, timing.writes_open, timing.beats_owed));
   end
-  if (timing_record_beat != 0) begin
+  if (timing.record_beat != 0) begin
     tb_fail($sformatf("abort %s: a record stopped after %0d beats", names[kind],
-                      timing_record_beat));
+                      timing.record_beat));
   end
-  if (timing_last_response > done_edge || timing_last_beat > done_edge) begin
+  if (timing.last_response > done_edge || timing.last_beat > done_edge) begin
     tb_fail($sformatf("abort %s: abort-done on edge %0d, last response on %0d, last beat on %0d",
-                      names[kind], done_edge, timing_last_response, timing_last_beat));
+                      names[kind], done_edge, timing.last_response, timing.last_beat));
   end
 
   apb_read(RegAbortInfo, data);
-  timing_expect($sformatf("ABORT_INFO after the abort %s", names[kind]), data,
+  timing.check_value($sformatf("ABORT_INFO after the abort %s", names[kind]), data,
                 {15'h0, 1'b1, 16'(job.tag)});
   apb_read_check(RegStatus, 0);
   timing_send('{timing_request(1, RegIntStatus, 1 << IntAbortDone)}, edges);
-  timing_irq_on(edges[0], 0, "INT_STATUS clear of abort-done", edges[0]);
+  timing.irq_on(edges[0], 0, "INT_STATUS clear of abort-done", edges[0]);
   apb_write(RegIntEnable, 0);
   job.aborted = data[16];
   finish_job(job);
@@ -853,7 +600,7 @@ endtask
 task test_spec_timing();
   longint latency[2];
   fork
-    timing_monitor();
+    timing.run();
   join_none
   setup_tables();
 
@@ -892,11 +639,11 @@ task test_spec_timing();
   // Reset again, for a second rise of RREADY and BREADY
   reset_block(6);
   tme_model_reset();
-  timing_wait(timing_edge + 20);
+  timing.wait_for(timing.sampled_edge + 20);
   apb_read_check(RegId, IdValue);
-  if (timing_reset_rises < 2) begin
-    tb_fail($sformatf("%0d reset releases seen, expected 2", timing_reset_rises));
+  if (timing.reset_rises < 2) begin
+    tb_fail($sformatf("%0d reset releases seen, expected 2", timing.reset_rises));
   end
   $display("timing: %0d checks, RREADY and BREADY high in %0d samples over %0d reset releases",
-           timing_checks, timing_ready_samples, timing_reset_rises);
+           timing.checks, timing.ready_samples, timing.reset_rises);
 endtask
