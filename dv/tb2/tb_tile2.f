@@ -4,6 +4,7 @@ dv/model/tme_model.c
 dv/model/tme_search.c
 dv/model/tme_refine.c
 +incdir+dv/tests
++incdir+dv/tb2
 dv/tb/tme_tb_pkg.sv
 dv/tb/tme_tb_check_pkg.sv
 dv/tb/tme_tb_env_pkg.sv

@@ -23,6 +23,7 @@ module tb_tile2;
       @(posedge clk);
       bench.cycle++;
       bench.irq = irq;
+      for (int e = 0; e < Engines; e++) bench2.ports[e] = port_sample(e);
       rst_n <= bench.rst_n;
       ->bench.tick;
     end
@@ -87,6 +88,41 @@ module tb_tile2;
       sink.state = bench2.sink[e];
     end
   end
+
+  // Engine e's bus ports with the shared APB and irq_o, sampled in the active region of the edge
+  function automatic tme_port_sample_t port_sample(int e);
+    tme_port_sample_t s;
+    s.rst_n    = rst_n;
+    s.irq      = irq;
+    s.psel     = apb_req.psel;
+    s.penable  = apb_req.penable;
+    s.pwrite   = apb_req.pwrite;
+    s.pready   = apb_rsp.pready;
+    s.pslverr  = apb_rsp.pslverr;
+    s.paddr    = 32'(apb_req.paddr);
+    s.pwdata   = apb_req.pwdata;
+    s.prdata   = apb_rsp.prdata;
+    s.ar_valid = axi_req[e].ar_valid;
+    s.ar_ready = axi_rsp[e].ar_ready;
+    s.ar_addr  = axi_req[e].ar.addr;
+    s.r_valid  = axi_rsp[e].r_valid;
+    s.r_ready  = axi_req[e].r_ready;
+    s.r_last   = axi_rsp[e].r.last;
+    s.aw_valid = axi_req[e].aw_valid;
+    s.aw_ready = axi_rsp[e].aw_ready;
+    s.aw_addr  = axi_req[e].aw.addr;
+    s.aw_len   = axi_req[e].aw.len;
+    s.w_valid  = axi_req[e].w_valid;
+    s.w_ready  = axi_rsp[e].w_ready;
+    s.b_valid  = axi_rsp[e].b_valid;
+    s.b_ready  = axi_req[e].b_ready;
+    s.b_resp   = axi_rsp[e].b.resp;
+    s.t_valid  = rec_req[e].tvalid;
+    s.t_ready  = rec_rsp[e].tready;
+    s.t_last   = rec_req[e].tlast;
+    s.t_tag    = rec_req[e].tdata[31:16];
+    return s;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n && irq) $error("irq_o high in reset");

@@ -12,10 +12,12 @@ package tme_tb2_env_pkg;
   // other engine
   localparam int unsigned TagStride = 'h4000;
 
-  // Memory model and sink states of the engines, handed to the testbench top
+  // Memory model and sink states of the engines, handed to the testbench top, and each
+  // engine's ports as sampled by the top on every edge
   class tme_tb2_bench;
     tme_dram_state dram[Engines];
     tme_sink_state sink[Engines];
+    tme_port_sample_t ports[Engines];
 
     function new();
       foreach (dram[e]) begin
@@ -26,6 +28,19 @@ package tme_tb2_env_pkg;
   endclass
 
   tme_tb2_bench bench2 = new();
+
+  // Port monitor of one engine: its AXI port and stream, with the shared APB and irq_o
+  class tme_engine_monitor extends tme_port_monitor;
+    int unsigned engine;
+
+    function new(int unsigned engine);
+      this.engine = engine;
+    endfunction
+
+    virtual function tme_port_sample_t sample();
+      return bench2.ports[engine];
+    endfunction
+  endclass
 
   // What the tests know of one engine: its jobs, and the registers written to its window, which
   // the reference model gets again for each job

@@ -7,6 +7,7 @@ package tme_tb2_tests_pkg;
   import tme_tb2_env_pkg::*;
 
   class tme_tile2_tests extends tme_tile2_env;
+    `include "tme_tb2_tests_events.svh"
 
     task run(string name);
       env_start(name);
@@ -20,6 +21,7 @@ package tme_tb2_tests_pkg;
           test_irq();
         end
         "tile2_abort_job_end": test_abort_job_end();
+        "tile2_events": test_events();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();
