@@ -19,6 +19,7 @@ package tme_tests_pkg;
     `include "tme_tests_drain.svh"
     `include "tme_tests_ports.svh"
     `include "tme_tests_timing.svh"
+    `include "tme_tests_events.svh"
 
     task run(string name);
       env_start(name);
@@ -86,6 +87,7 @@ package tme_tests_pkg;
         "top_record_irq": test_record_irq();
         "top_reserved_bits": test_reserved_bits();
         "top_spec_timing": test_spec_timing();
+        "top_spec_events": test_spec_events();
         default: tb_fail($sformatf("unknown test %s", name));
       endcase
       env_finish();

@@ -597,19 +597,10 @@ task timing_abort(int kind);
   dram_plain(8);
 endtask
 
-task test_spec_timing();
+// Validation and done of jobs pushed into an idle engine, which also measure the start latency
+// of an idle engine and the read delay of the APB slave
+task timing_measure_starts();
   longint latency[2];
-  fork
-    timing.run();
-  join_none
-  setup_tables();
-
-  // APB map and the interrupt line
-  timing_unaligned();
-  timing_interrupt_lines();
-
-  // Validation and done. The first jobs also measure the start latency of an idle engine and
-  // the read delay of the APB slave.
   for (int n = 0; n < 4 && (n < 2 || timing_read_delay == 0); n++) begin
     timing_idle_job(n % 2 ? RegIntStatus : RegDoneInfo, 0, latency[n%2]);
     if (n > 0 && latency[0] != latency[1]) begin
@@ -624,7 +615,22 @@ task test_spec_timing();
   end
   $display("idle start latency %0d edges, first AR %0d cycles after the start", timing_latency,
            timing_first_read);
-  timing_idle_job(RegDoneInfo, 8, latency[0]);
+endtask
+
+task test_spec_timing();
+  longint latency;
+  fork
+    timing.run();
+  join_none
+  setup_tables();
+
+  // APB map and the interrupt line
+  timing_unaligned();
+  timing_interrupt_lines();
+
+  // Validation and done
+  timing_measure_starts();
+  timing_idle_job(RegDoneInfo, 8, latency);
   timing_rejected_job(0);
   timing_rejected_job(8);
   timing_queue_chain();
