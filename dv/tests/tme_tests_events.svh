@@ -489,9 +489,97 @@ task events_clear_meets_set(int unsigned event_bit, inout longint lag);
   finish_job(job);
 endtask
 
+// ABORT writes at a drain's end. The drain waits for the last beat of the record under way,
+// which the sink holds until a chosen edge, so abort-done falls a fixed lag after it and two
+// ABORT writes can be placed offset and offset + 3 edges from it. One completing by D - 2 is
+// refused with PSLVERR, one from D + 1 is accepted and stops nothing, and for D - 1 and D the
+// interface does not say, so those are only reported. The first run measures the lag.
+task events_second_abort(int offset, inout longint lag);
+  tme_job job = new_job(192, 64);
+  string name = lag < 0 ? "drain waiting for a held last beat" :
+      $sformatf("ABORT writes at D%s%0d and D%s%0d", offset < 0 ? "" : "+", offset,
+                offset + 3 < 0 ? "" : "+", offset + 3);
+  longint push_edge;
+  longint abort_edge;
+  longint release_edge;
+  longint drain_end;
+  longint accepted = -1;
+  longint edges[$];
+  tme_apb_request requests[$];
+  logic [31:0] data;
+  bit slverr;
+  fill_moving(job);
+  dram.latency_min = 20;
+  dram.latency_max = 90;
+  timing_clear_status();
+  apb_write(RegIntEnable, 1 << IntAbortDone);
+  sink.hold_beat = TbCfg.RecordBeats - 1;
+  sink.release_cycle = 0;
+  sink.held_cycle = 0;
+  timing_push(job, push_edge);
+  while (sink.held_cycle == 0) @(bench.tick);
+  timing_send('{timing_request(1, RegAbort, job.tag)}, edges);
+  abort_edge = edges[0];
+  release_edge = abort_edge + 300;
+  sink.release_cycle = release_edge;
+
+  if (lag < 0) begin
+    events_abort_done(abort_edge, name, drain_end);
+    lag = drain_end - release_edge;
+  end else begin
+    drain_end = release_edge + lag;
+    timing.wait_for(drain_end + offset - 3);
+    requests = '{timing_request(1, RegAbort, job.tag), timing_request(1, RegAbort, job.tag)};
+    timing_send(requests, edges);
+    if (edges[0] != drain_end + offset) begin
+      tb_fail($sformatf("%s: the writes completed on edges %0d and %0d, meant %0d", name, edges[0],
+                        edges[1], drain_end + offset));
+    end
+    timing.irq_rise(abort_edge, drain_end, name, data);
+    timing.checks++;
+    if (data != drain_end) begin
+      tb_fail($sformatf("%s: abort-done on edge %0d, the held beat gives %0d", name, data,
+                        drain_end));
+    end
+    foreach (requests[i]) begin
+      longint at = edges[i] - drain_end;
+      if (at <= -2) begin
+        timing.check_value($sformatf("%s: PSLVERR of the write on D%0d", name, at),
+                           requests[i].slverr, 1);
+      end else if (at >= 1) begin
+        timing.check_value($sformatf("%s: PSLVERR of the write on D+%0d", name, at),
+                           requests[i].slverr, 0);
+      end else begin
+        $display("%s: the write on D%s%0d answered PSLVERR %0b", name, at < 0 ? "" : "+", at,
+                 requests[i].slverr);
+      end
+      if (!requests[i].slverr && accepted < 0) accepted = edges[i];
+    end
+    timing.wait_for(edges[1] + 6);
+    apb_read(RegAbortInfo, data);
+    timing.check_value($sformatf("%s: ABORT_INFO", name), data,
+                       {15'h0, accepted < 0, 16'(job.tag)});
+  end
+  timing.checks++;
+  if (timing.record_edge[job.tag] != release_edge) begin
+    tb_fail($sformatf("%s: the held beat was taken on edge %0d, meant %0d", name,
+                      timing.record_edge[job.tag], release_edge));
+  end
+  $display("%s: ABORT on edge %0d, last beat on %0d, abort-done on %0d", name, abort_edge,
+           release_edge, drain_end);
+  sink.hold_beat = -1;
+  apb_write(RegIntEnable, 0);
+  timing_clear_status();
+  dram_plain();
+  job.aborted = 1;
+  finish_job(job);
+  apb_read_check(RegStatus, 0);
+endtask
+
 task test_spec_events();
   int offsets[5] = '{-1, 0, 1, 2, 3};
   longint budget_lag = -1;
+  longint abort_lag = -1;
   fork
     timing.run();
   join_none
@@ -509,6 +597,10 @@ task test_spec_events();
   events_clear_meets_set(IntDone, events_done_lag);
   events_clear_meets_set(IntBudgetStop, budget_lag);
   events_clear_meets_set(IntBudgetStop, budget_lag);
+
+  // ABORT writes at the end of a drain
+  events_second_abort(0, abort_lag);
+  for (int n = -2; n <= 0; n++) events_second_abort(n, abort_lag);
 
   // Registers across a drain. Reads land on the two idle edges at abort-done in about half of
   // the runs, so there are four.
