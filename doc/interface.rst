@@ -142,8 +142,9 @@ APB slave
 
 The slave has no wait states: PREADY is high in every access phase outside
 reset. Every register is 32 bits wide at a word address. PSTRB and PPROT are
-ignored, and a write always writes the whole word. Reads of reserved bits return
-zero. An address with PADDR[1:0] not zero is not in the map. An access to an
+ignored, and a write always writes the whole word. A read returns the value
+that the register held in the setup phase of the access. Reads of reserved bits
+return zero. An address with PADDR[1:0] not zero is not in the map. An access to an
 address that is not in the map reads zero, writes nothing and answers with
 PSLVERR. A write to a read-only register is ignored
 and answered with PSLVERR. A read of a write-only register returns zero without
@@ -477,7 +478,8 @@ for a job that has just ended cannot stop the next one. A job has ended on the
 edge where its last record beat has been accepted and its last write response
 has arrived (see Jobs), although STATUS can show it busy for two more cycles.
 An ABORT write with its tag that completes on that edge or in those two cycles
-therefore stops nothing, and the job completes normally.
+therefore stops nothing, and the job completes normally. A write that completes
+on the edge that starts a job finds no job running.
 
 An abort drains the job as follows. From the second cycle after the ABORT write
 completes, ARVALID and AWVALID do not rise for a new read or motion-field burst
@@ -490,8 +492,10 @@ if TVALID stays high between the two. Every motion-field burst whose address has
 been issued completes with all its data beats. Once the last of these responses
 has arrived and the search and refinement have stopped, the drain ends. Its end
 sets ABORT_INFO with stopped set and INT_STATUS.abort-done, and the engine is
-idle. SHADOW and the STATUS tag keep the aborted job's values until its drain
-ends. No done interrupt is raised for an aborted job, and the queue is kept.
+idle. STATUS shows the drain at most two cycles after the ABORT write. SHADOW
+and the STATUS tag keep the aborted job's values until its drain ends, on the
+edge that sets abort-done, so an ABORT write that completes on that edge is
+refused too. No done interrupt is raised for an aborted job, and the queue is kept.
 
 Job statistics and error capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
