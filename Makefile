@@ -89,11 +89,12 @@ coverage:
 formal:
 	formal/run.sh $(OUT)/formal
 
-# Every mutant of dv/mutants/table.rst, or with MUTANTS=ci only the units of ci_units.txt
+# Every mutant of dv/mutants/table.rst, with MUTANTS=ci those that ci_units.txt lists, or with
+# MUTANTS="ID.." only those rows
 .PHONY: mutants
 mutants:
 	dv/mutants/run.py --build-hook $(SIM_BUILD) --test-hook $(SIM_TEST) -o $(OUT)/mutants \
-	  $(if $(filter ci,$(MUTANTS)),--ci)
+	  $(if $(filter ci,$(MUTANTS)),--ci) $(filter-out ci,$(MUTANTS))
 
 # Full-size synthesis at the slow corner; SYNTH_TOP and SYNTH_PARAMS pick another top, and
 # SYNTH_BLACKBOXES names modules that are left as instances without a body. A run with another top

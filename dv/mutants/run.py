@@ -18,6 +18,7 @@ KEPT = ("equivalent", "waived")
 
 
 def read_table():
+    """Rows of every table in the file. Adjacent rows under one id are the lines of one mutant."""
     rows = []
     for number, line in enumerate(TABLE.read_text().splitlines()):
         if line.startswith("   * - "):
@@ -26,9 +27,17 @@ def read_table():
             rows[-1]["cells"].append(line[7:])
             rows[-1]["lines"].append(number)
     result = []
-    for row in rows[1:]:
+    for row in rows:
         entry = dict(zip(COLUMNS, (re.sub(r"^``(.*)``$", r"\1", cell) for cell in row["cells"])))
-        entry["result_line"] = row["lines"][-1]
+        if entry["id"] == "Id":
+            continue
+        edit = {key: entry[key] for key in ("file", "line", "old", "new")}
+        if result and result[-1]["id"] == entry["id"]:
+            result[-1]["edits"].append(edit)
+            result[-1]["result_lines"].append(row["lines"][-1])
+            continue
+        entry["edits"] = [edit]
+        entry["result_lines"] = [row["lines"][-1]]
         result.append(entry)
     return result
 
@@ -47,19 +56,19 @@ def prepare(folder):
         (folder / name).symlink_to(os.path.relpath(ROOT / name, folder))
 
 
-def apply(folder, row):
-    """Replaces the row's line in the copy; the nearest line with the old text if it has moved"""
-    path = folder / row["file"]
+def apply(folder, edit):
+    """Replaces the edit's line in the copy; the nearest line with the old text if it has moved"""
+    path = folder / edit["file"]
     if not path.exists():
         return None
     lines = path.read_text().splitlines(keepends=True)
-    wanted = int(row["line"]) - 1
-    matches = [n for n, text in enumerate(lines) if strip_comment(text) == row["old"]]
+    wanted = int(edit["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if strip_comment(text) == edit["old"]]
     if not matches:
         return None
     target = min(matches, key=lambda n: abs(n - wanted))
     indent = re.match(r"\s*", lines[target]).group()
-    lines[target] = indent + row["new"] + "\n"
+    lines[target] = indent + edit["new"] + "\n"
     path.write_text("".join(lines))
     return target + 1
 
@@ -85,22 +94,22 @@ def prove(folder, row):
 
 
 def verdict(folder, row, args):
-    line = apply(folder, row)
-    if line is None:
+    lines = [apply(folder, edit) for edit in row["edits"]]
+    if None in lines:
         return "line gone", None
     built = run_test(folder, args.build_hook, row["test"], "check", args.timeout)
     if built is None:
-        return "no test", line
+        return "no test", lines
     if built != 0:
-        return "not built", line
+        return "not built", lines
     if row["result"].startswith("equivalent"):
-        return prove(folder, row), line
+        return prove(folder, row), lines
     code = run_test(folder, args.test_hook, row["test"], "run", args.timeout)
     if code == 0:
-        return "survived", line
+        return "survived", lines
     if code == 124:
-        return "timed out", line
-    return "killed", line
+        return "timed out", lines
+    return "killed", lines
 
 
 def main():
@@ -108,7 +117,7 @@ def main():
     parser.add_argument("--build-hook", required=True, help="compiles one test without running it")
     parser.add_argument("--test-hook", required=True, help="compiles and runs one test")
     parser.add_argument("-o", "--out", default="build/mutants")
-    parser.add_argument("--ci", action="store_true", help="only the units of ci_units.txt")
+    parser.add_argument("--ci", action="store_true", help="only the units and ids of ci_units.txt")
     parser.add_argument("--fill", action="store_true", help="write the results into table.rst")
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per run")
     parser.add_argument("ids", nargs="*")
@@ -118,8 +127,10 @@ def main():
     out = pathlib.Path(args.out).resolve()
     rows = read_table()
     if args.ci:
-        units = {line.split("#")[0].strip() for line in CI_UNITS.read_text().splitlines()}
-        rows = [row for row in rows if row["unit"] in units]
+        # Drawn rows run by unit and the regression rows by id
+        listed = {line.split("#")[0].strip() for line in CI_UNITS.read_text().splitlines()}
+        rows = [row for row in rows if (row["unit"] if row["id"].startswith("M") else row["id"])
+                in listed]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
@@ -154,11 +165,13 @@ def main():
 
     failures = 0
     report = []
-    for row, (result, line) in zip(rows, results):
+    for row, (result, lines) in zip(rows, results):
         waived = row["result"].startswith("waived") and result in ("survived", "timed out")
         accepted = result in ("killed", "equivalent") or waived
         failures += not accepted
-        moved = f" (now line {line})" if line and line != int(row["line"]) else ""
+        moved = [str(now) for edit, now in zip(row["edits"], lines or [])
+                 if now != int(edit["line"])]
+        moved = f" (now line {', '.join(moved)})" if moved else ""
         note = " (waived)" if waived else "" if accepted else "  <-- not accepted"
         report.append(f"{row['id']:4} {row['unit']:7} {row['test']:18} {result}{moved}{note}")
     names = ["killed", "survived", "not built"]
@@ -173,7 +186,8 @@ def main():
         lines = TABLE.read_text().splitlines()
         for row, (result, _) in zip(rows, results):
             if not row["result"].startswith(KEPT):
-                lines[row["result_line"]] = "     - " + result
+                for number in row["result_lines"]:
+                    lines[number] = "     - " + result
         TABLE.write_text("\n".join(lines) + "\n")
     return 1 if failures else 0
 
