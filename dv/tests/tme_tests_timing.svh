@@ -5,7 +5,9 @@ tme_port_monitor timing = new();
 longint timing_latency = -1;
 longint timing_first_read = -1;
 longint timing_record_offset = -1;
-int unsigned timing_read_delay;
+// A read returns the register as it was in its setup phase, so a read completing on edge C shows
+// what edge C - 2 left
+const int timing_read_delay = 2;
 
 // APB requests given to the requester at once, each write mirrored to the model
 task timing_send(tme_apb_request requests[$], output longint edges[$]);
@@ -37,13 +39,9 @@ task timing_write_read(int unsigned write_addr, logic [31:0] wdata, int unsigned
                        output longint edges[$]);
   logic [31:0] rdata;
   bit slverr;
-  if (timing_read_delay == 1) begin
-    timing_send('{timing_request(1, write_addr, wdata), timing_request(0, read_addr)}, edges);
-  end else begin
-    timing_send('{timing_request(1, write_addr, wdata)}, edges);
-    timing_at(edges[0] + 4, 0, read_addr, '0, rdata, slverr);
-    edges.push_back(edges[0] + 4);
-  end
+  timing_send('{timing_request(1, write_addr, wdata)}, edges);
+  timing_at(edges[0] + 2 + timing_read_delay, 0, read_addr, '0, rdata, slverr);
+  edges.push_back(edges[0] + 2 + timing_read_delay);
 endtask
 
 task timing_push(tme_job job, output longint push_edge);
@@ -58,8 +56,7 @@ task timing_clear_status();
 endtask
 
 // The end of a job is the later of its last record's last beat and its last field write
-// response. The info register is read so that it shows the register as edge end + 2 left it,
-// once the read delay is known.
+// response. The info register is read so that it shows the register as edge end + 2 left it.
 task timing_job_end(tme_job job, int unsigned info_addr, logic [31:0] expected, logic [31:0] mask,
                     output longint end_edge, output longint done_edge);
   int unsigned bursts = job.tile_count() * job.block_rows();
@@ -71,11 +68,9 @@ task timing_job_end(tme_job job, int unsigned info_addr, logic [31:0] expected, 
   end
   end_edge = timing.record_edge[job.tag] > timing.burst_edge[job.tag] ?
       timing.record_edge[job.tag] : timing.burst_edge[job.tag];
-  if (timing_read_delay > 0) begin
-    timing_at(end_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
-    timing.check_value($sformatf("job %0d ends on edge %0d, register 0x%03h on edge %0d", job.tag,
-                            end_edge, info_addr, end_edge + 2), data, expected, mask);
-  end
+  timing_at(end_edge + 2 + timing_read_delay, 0, info_addr, '0, data, slverr);
+  timing.check_value($sformatf("job %0d ends on edge %0d, register 0x%03h on edge %0d", job.tag,
+                          end_edge, info_addr, end_edge + 2), data, expected, mask);
   timing.irq_rise(end_edge, end_edge + 2, $sformatf("done of job %0d", job.tag), done_edge);
   $display("job %0d: ends on edge %0d, done on edge %0d", job.tag, end_edge, done_edge);
 endtask
@@ -208,6 +203,40 @@ task timing_unaligned();
   apb_read_check(RegIntStatus, 0);
 endtask
 
+// LAMBDA and STEP change only through APB writes, so at the ports the read rule means that a
+// read right behind a write, whose setup phase follows the write's edge, returns the new value.
+// Each word gets two values and then its own back.
+task timing_table_reads();
+  int unsigned words[3] = '{RegLambda + 4 * 30, RegStep + 64 * 15 + 8 * 7,
+                            RegStep + 64 * 15 + 8 * 7 + 4};
+  logic [31:0] values[3][2] = '{
+      '{32'h0000_A5C3, 32'h0000_5A3C},
+      '{32'h00C3_5A29, 32'h003C_A516},
+      '{32'h0012_3456, 32'h0021_4365}
+  };
+  foreach (words[i]) begin
+    tme_apb_request requests[$];
+    longint edges[$];
+    logic [31:0] held;
+    apb_read(words[i], held);
+    requests = '{
+        timing_request(1, words[i], values[i][0]),
+        timing_request(0, words[i]),
+        timing_request(1, words[i], values[i][1]),
+        timing_request(0, words[i]),
+        timing_request(1, words[i], held),
+        timing_request(0, words[i])
+    };
+    timing_send(requests, edges);
+    for (int n = 0; n < 3; n++) begin
+      logic [31:0] written = n < 2 ? values[i][n] : held;
+      if (requests[2*n].slverr) tb_fail($sformatf("write of 0x%03h answered PSLVERR", words[i]));
+      timing.check_value($sformatf("0x%03h read on edge %0d behind its write on edge %0d", words[i],
+                                   edges[2*n+1], edges[2*n]), requests[2*n+1].rdata, written);
+    end
+  end
+endtask
+
 // irq_o against INT_STATUS and INT_ENABLE, with an ABORT that stops nothing as the event. The
 // event sets abort-done on the edge that completes the write, so irq_o must rise on that edge.
 task timing_interrupt_lines();
@@ -218,7 +247,7 @@ task timing_interrupt_lines();
   timing.irq_still(first, edges[0] + 1, "INT_ENABLE set with INT_STATUS clear");
 
   // Set by the event. ABORT_INFO and INT_STATUS are read right behind the write, which shows
-  // them as the first edge after it left them at the earliest.
+  // them as the first edge after it left them.
   first = timing.sampled_edge;
   timing_send('{
               timing_request(1, RegAbort, 32'h0B11),
@@ -263,9 +292,11 @@ task timing_interrupt_lines();
 endtask
 
 // A job pushed into an empty queue with the engine idle. STATUS is read so that it shows the
-// state that the last edge of validation left, and must show the job running. Until the read
-// delay is known, the read is placed on the edge after the expected start instead.
-task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint latency);
+// edge from_start after the job's start, or with at_limit the last edge on which validation may
+// end. The start is taken as push + 22 until the latency is known. Before the start STATUS shows
+// the job queued, and from the start edge on it shows the job running.
+task timing_idle_job(int unsigned info_addr, int unsigned steps, bit at_limit, int from_start,
+                     output longint latency);
   tme_job job = new_job(64, 64);
   longint push_edge;
   longint end_edge;
@@ -273,19 +304,19 @@ task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint 
   longint start_edge;
   longint limit;
   longint read_edge;
+  longint shown;
   logic [31:0] status;
   logic [31:0] expected;
   bit slverr;
-  bit busy;
   fill_moving(job);
   apb_write(RegIntEnable, 1 << IntDone);
   timing_push(job, push_edge);
   if (steps > 0) timing_step_burst(steps);
   limit = timing_validation_limit(push_edge);
-  if (timing_read_delay > 0) read_edge = limit + timing_read_delay;
-  else read_edge = push_edge + (timing_latency >= 0 ? timing_latency + 1 : 23);
+  if (at_limit) shown = limit;
+  else shown = push_edge + (timing_latency >= 0 ? timing_latency : 22) + from_start;
+  read_edge = shown + timing_read_delay;
   timing_at(read_edge, 0, RegStatus, '0, status, slverr);
-  busy = status[0] && status[31:16] == job.tag;
 
   expected = info_addr == RegDoneInfo ? {16'h0, 16'(job.tag)} : 1 << IntDone;
   timing_job_end(job, info_addr, expected, '1, end_edge, done_edge);
@@ -301,23 +332,13 @@ task timing_idle_job(int unsigned info_addr, int unsigned steps, output longint 
     end
   end
 
-  // A read completing on edge C shows what edge C - 1 left if the slave takes PRDATA from the
-  // register in the access phase, and what edge C - 2 left if it registers PRDATA as the phase
-  // begins. A read on the edge after the start tells the two apart.
-  if (timing_read_delay == 0 && read_edge == start_edge + 1) begin
-    timing_read_delay = busy ? 1 : 2;
-    $display("APB reads show the registers as edge C - %0d left them", timing_read_delay);
-  end else begin
-    bit shown = timing_read_delay > 0 ? read_edge - timing_read_delay >= start_edge :
-        read_edge - 2 >= start_edge;
-    bit unsure = timing_read_delay == 0 && read_edge - 1 == start_edge;
-    timing.checks++;
-    if (!unsure && busy != shown) begin
-      tb_fail($sformatf("STATUS of job %0d read on edge %0d shows busy %0b, %s", job.tag,
-                        read_edge, busy, $sformatf("the job started on edge %0d (limit %0d)",
-                                                   start_edge, limit)));
-    end
-  end
+  // STATUS as its setup phase saw it
+  timing.check_value($sformatf("STATUS of job %0d read on edge %0d, showing edge S%s%0d (limit S%s%0d)",
+                               job.tag, read_edge, shown < start_edge ? "" : "+",
+                               shown - start_edge, limit < start_edge ? "" : "+",
+                               limit - start_edge), status,
+                     shown >= start_edge ? {16'(job.tag), 16'h0001} : 32'h0000_0004,
+                     32'hFFFF_003F);
   latency = start_edge - push_edge;
   apb_write(RegIntEnable, 0);
   timing_clear_status();
@@ -464,6 +485,8 @@ task timing_abort(int kind);
   longint start_edge;
   int unsigned held;
   logic [31:0] data;
+  logic [31:0] status;
+  logic [31:0] draining;
   bit slverr;
   bit exception;
   longint edges[$];
@@ -512,7 +535,11 @@ task timing_abort(int kind);
                 slverr);
     end
   endcase
+  timing.sync();
   abort_edge = timing.last_access(RegAbort, 1);
+
+  // STATUS as the second edge after the write left it, judged once abort-done is known
+  timing_at(abort_edge + 2 + timing_read_delay, 0, RegStatus, '0, status, slverr);
   if (kind == 5) begin
     timing.wait_for(abort_edge + 60);
     sink.ready_pct = 100;
@@ -584,6 +611,10 @@ task timing_abort(int kind);
     tb_fail($sformatf("abort %s: abort-done on edge %0d, last response on %0d, last beat on %0d",
                       names[kind], done_edge, timing.last_response, timing.last_beat));
   end
+  draining = abort_edge + 2 < done_edge ? {16'(job.tag), 16'h0003} : 32'h0;
+  timing.check_value($sformatf("STATUS on edge A+2 of the abort %s (abort-done on A+%0d)",
+                               names[kind], done_edge - abort_edge), status, draining,
+                     32'hFFFF_003F);
 
   apb_read(RegAbortInfo, data);
   timing.check_value($sformatf("ABORT_INFO after the abort %s", names[kind]), data,
@@ -597,21 +628,17 @@ task timing_abort(int kind);
   dram_plain(8);
 endtask
 
-// Validation and done of jobs pushed into an idle engine, which also measure the start latency
-// of an idle engine and the read delay of the APB slave
+// Jobs pushed into an idle engine, which measure its start latency. The second and third read
+// STATUS as the edge before the start and the start edge left it.
 task timing_measure_starts();
-  longint latency[2];
-  for (int n = 0; n < 4 && (n < 2 || timing_read_delay == 0); n++) begin
-    timing_idle_job(n % 2 ? RegIntStatus : RegDoneInfo, 0, latency[n%2]);
-    if (n > 0 && latency[0] != latency[1]) begin
-      tb_fail($sformatf("idle starts took %0d and %0d edges, so aborts cannot be placed on them",
-                        latency[0], latency[1]));
-    end
-    timing_latency = latency[n%2];
-  end
-  if (timing_read_delay == 0) begin
-    tb_fail("the read delay of the APB slave could not be measured");
-    timing_read_delay = 1;
+  longint latency[3];
+  timing_idle_job(RegDoneInfo, 0, 1, 0, latency[0]);
+  timing_latency = latency[0];
+  timing_idle_job(RegIntStatus, 0, 0, -1, latency[1]);
+  timing_idle_job(RegDoneInfo, 0, 0, 0, latency[2]);
+  if (latency[1] != latency[0] || latency[2] != latency[0]) begin
+    tb_fail($sformatf("idle starts took %0d, %0d and %0d edges, so aborts cannot be placed on them",
+                      latency[0], latency[1], latency[2]));
   end
   $display("idle start latency %0d edges, first AR %0d cycles after the start", timing_latency,
            timing_first_read);
@@ -624,13 +651,14 @@ task test_spec_timing();
   join_none
   setup_tables();
 
-  // APB map and the interrupt line
+  // APB map, the tables and the interrupt line
   timing_unaligned();
+  timing_table_reads();
   timing_interrupt_lines();
 
   // Validation and done
   timing_measure_starts();
-  timing_idle_job(RegDoneInfo, 8, latency);
+  timing_idle_job(RegDoneInfo, 8, 1, 0, latency);
   timing_rejected_job(0);
   timing_rejected_job(8);
   timing_queue_chain();
