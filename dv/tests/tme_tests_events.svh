@@ -73,6 +73,7 @@ task events_queued_start(int offset);
   int unsigned last_b;
   logic [31:0] data;
   logic [31:0] cycles;
+  logic [31:0] status;
   bit slverr;
 
   fill_moving(first);
@@ -106,6 +107,7 @@ task events_queued_start(int offset);
   abort_edge = start_edge + offset;
   timing_at(abort_edge, 1, RegAbort, next.tag, data, slverr);
   if (slverr) tb_fail($sformatf("%s: PSLVERR", name));
+  timing_at(abort_edge + 2 + timing_read_delay, 0, RegStatus, '0, status, slverr);
 
   // The job ahead ended on the release edge, and CYCLES puts its done where it was expected
   while (timing.count(timing.records, first.tag) < 1 || dram.b_cycles.size() <= last_b) begin
@@ -126,7 +128,9 @@ task events_queued_start(int offset);
   end
 
   if (!stops) begin
-    // Abort-done on the write's own edge, and the job runs whole from S
+    // Abort-done on the write's own edge, and the job runs whole from S with no drain shown
+    timing.check_value($sformatf("%s: STATUS on edge A+2", name), status,
+                       {16'(next.tag), 16'h0001}, 32'hFFFF_003F);
     timing.irq_on(abort_edge, 1, name, done_edge);
     apb_read_check(RegAbortInfo, {16'h0, 16'(next.tag)});
     timing_clear_status();
@@ -142,6 +146,10 @@ task events_queued_start(int offset);
     // Cutoff a cycle late for the write on the edge after the start
     bit late = abort_edge == start_edge + 1;
     events_abort_done(abort_edge, name, drain_end);
+    timing.check_value($sformatf("%s: STATUS on edge A+2 (abort-done on A+%0d)", name,
+                                 drain_end - abort_edge), status,
+                       abort_edge + 2 < drain_end ? {16'(next.tag), 16'h0003} : 32'h0,
+                       32'hFFFF_003F);
     timing.wait_for(drain_end + 200);
     events_check_cut(name, abort_edge, abort_edge + 2 + late, abort_edge + 3 + late,
                      drain_end + 200);
@@ -181,6 +189,7 @@ task events_idle_start(int offset);
   longint end_edge;
   longint done_edge;
   logic [31:0] data;
+  logic [31:0] status;
   bit slverr;
   fill_moving(job);
   dram_busy();
@@ -190,6 +199,8 @@ task events_idle_start(int offset);
   timing_push(job, push_edge);
   timing_at(push_edge + timing_latency + offset, 1, RegAbort, job.tag, data, slverr);
   if (slverr) tb_fail($sformatf("%s: PSLVERR", name));
+  timing_at(push_edge + timing_latency + offset + 2 + timing_read_delay, 0, RegStatus, '0, status,
+            slverr);
   timing.irq_on(push_edge + timing_latency + offset, 1, name, push_edge);
   apb_read_check(RegAbortInfo, {16'h0, 16'(job.tag)});
   timing_clear_status();
@@ -201,6 +212,9 @@ task events_idle_start(int offset);
     tb_fail($sformatf("%s: started on edge %0d, the start latency gives %0d", name, start_edge,
                       push_edge + timing_latency));
   end
+  timing.check_value($sformatf("%s: STATUS on edge S%s%0d", name, offset + 2 < 0 ? "" : "+",
+                               offset + 2), status,
+                     offset + 2 >= 0 ? {16'(job.tag), 16'h0001} : 32'h0000_0004, 32'hFFFF_003F);
   apb_write(RegIntEnable, 0);
   timing_clear_status();
   sink.ready_pct = 100;
@@ -210,18 +224,18 @@ task events_idle_start(int offset);
 endtask
 
 // STATUS, SHADOW and ABORT_INFO through an abort drain that the next job's push overlaps, with
-// ABORT writes all along. A read completing on edge C shows the registers as edge C - delay left
-// them, so each read is judged against the phase of that edge:
+// ABORT writes all along. A read completing on edge C shows the registers as edge C - 2 left
+// them, so each read is judged against the phase of that edge, with A the edge of the ABORT and
+// D the edge of abort-done:
 //
-//   before the ABORT on edge A      the job running
-//   A to D - 3                      the job draining (the drain bit may follow A by two edges)
-//   D - 2 to D - 1                  draining or idle, since the drain's end may lead abort-done
-//   D and D + 1                     idle, SHADOW and the tag zero, the next job queued
-//   from D + 2                      the next job running
+//   before A            the job running
+//   A and A + 1         the job running or draining
+//   A + 2 to D - 1      the job draining
+//   D and D + 1         idle, SHADOW and the tag zero, the next job queued
+//   from D + 2          the next job running
 //
-// where D is the edge of abort-done. ABORT writes completing by D - 2 are refused with PSLVERR,
-// and those from D + 1 are accepted and stop nothing. ABORT_INFO is judged from D + 2, because
-// the drain's end may set it two edges after abort-done.
+// ABORT writes after A up to D are refused with PSLVERR, and those from D + 1 are accepted and
+// stop nothing. ABORT_INFO shows the stop from D on, and not before.
 
 function logic [31:0] events_shadow(tme_job job, int unsigned addr);
   case (addr - RegShadow)
@@ -253,7 +267,7 @@ task events_drain_overlap(bit mid_record);
   int unsigned snap_record_beat;
   longint snap_response;
   longint snap_beat;
-  int unsigned phase_reads[6];
+  int unsigned phase_reads[5];
   int unsigned refused = 0;
   logic [31:0] data;
 
@@ -369,24 +383,25 @@ task events_drain_overlap(bit mid_record);
     if (access.write && access.at == abort_edge) begin
       timing.check_value($sformatf("%s: PSLVERR of the ABORT", name), access.slverr, 0);
     end else if (access.write) begin
-      if (access.at <= drain_end - 2) begin
+      if (access.at <= drain_end) begin
         refused++;
         timing.check_value($sformatf("%s: PSLVERR of an ABORT on edge D%0d", name,
                                      access.at - drain_end), access.slverr, 1);
-      end else if (access.at > drain_end) begin
+      end else begin
         timing.check_value($sformatf("%s: PSLVERR of an ABORT on edge D+%0d", name,
                                      access.at - drain_end), access.slverr, 0);
         if (accepted < 0) accepted = access.at;
-      end else begin
-        $display("%s: an ABORT on edge D%0d answered PSLVERR %0b", name, access.at - drain_end,
-                 access.slverr);
-        if (!access.slverr && accepted < 0) accepted = access.at;
       end
     end else if (access.addr == RegAbortInfo) begin
-      if (shown >= drain_end + 2) begin
+      logic [31:0] stopped = {15'h0, 1'b1, 16'(job.tag)};
+      timing.checks++;
+      if (shown >= drain_end) begin
         logic [31:0] expected = {15'h0, !(accepted >= 0 && accepted <= shown), 16'(job.tag)};
         timing.check_value($sformatf("%s: ABORT_INFO read on edge %0d (D+%0d)", name, access.at,
                                      access.at - drain_end), access.rdata, expected);
+      end else if (access.rdata == stopped) begin
+        tb_fail($sformatf("%s: ABORT_INFO read on edge %0d shows the stop on edge D%0d", name,
+                          access.at, shown - drain_end));
       end
     end else begin
       bit status = access.addr == RegStatus;
@@ -404,17 +419,14 @@ task events_drain_overlap(bit mid_record);
       end else if (shown < abort_edge + 2) begin
         phase = 1;
         ok = (access.rdata & mask) == running || (access.rdata & mask) == draining;
-      end else if (shown < drain_end - 2) begin
+      end else if (shown < drain_end) begin
         phase = 2;
         ok = (access.rdata & mask) == draining;
-      end else if (shown < drain_end) begin
-        phase = 3;
-        ok = (access.rdata & mask) == draining || (access.rdata & mask) == idle;
       end else if (shown < drain_end + 2) begin
-        phase = 4;
+        phase = 3;
         ok = (access.rdata & mask) == idle;
       end else begin
-        phase = 5;
+        phase = 4;
         ok = (access.rdata & mask) == started;
       end
       phase_reads[phase]++;
@@ -428,10 +440,9 @@ task events_drain_overlap(bit mid_record);
   end
   $display("%s: ABORT on edge %0d, PUSH on %0d, abort-done on %0d, %0d ABORT writes refused",
            name, abort_edge, push_done, drain_end, refused);
-  $display("  reads showing the running job %0d, the drain's start %0d, the drain %0d, its end %0d, idle %0d, the next job %0d",
-           phase_reads[0], phase_reads[1], phase_reads[2], phase_reads[3], phase_reads[4],
-           phase_reads[5]);
-  if (phase_reads[0] == 0 || phase_reads[2] == 0 || phase_reads[5] == 0) begin
+  $display("  reads showing the running job %0d, the drain's start %0d, the drain %0d, idle %0d, the next job %0d",
+           phase_reads[0], phase_reads[1], phase_reads[2], phase_reads[3], phase_reads[4]);
+  if (phase_reads[0] == 0 || phase_reads[2] == 0 || phase_reads[4] == 0) begin
     tb_fail($sformatf("%s: too few reads in the drain and after it", name));
   end
 
@@ -489,25 +500,46 @@ task events_clear_meets_set(int unsigned event_bit, inout longint lag);
   finish_job(job);
 endtask
 
-// ABORT writes at a drain's end. The drain waits for the last beat of the record under way,
-// which the sink holds until a chosen edge, so abort-done falls a fixed lag after it and two
-// ABORT writes can be placed offset and offset + 3 edges from it. One completing by D - 2 is
-// refused with PSLVERR, one from D + 1 is accepted and stops nothing, and for D - 1 and D the
-// interface does not say, so those are only reported. The first run measures the lag.
-task events_second_abort(int offset, inout longint lag);
+// Accesses on known edges around a drain's end. The drain waits for the last beat of the record
+// under way, which the sink holds until a chosen edge, so abort-done falls a fixed lag after it
+// and the accesses can be placed three edges apart from edge D + first. An ABORT entry is a write
+// naming the job and every other entry a read. The run without accesses measures the lag. Each
+// read is judged by the edge it shows, two before the one it completes on:
+//
+//   STATUS, SHADOW    the job draining through D - 1, zero from D
+//   ABORT_INFO        the stop not shown through D - 1, shown from D until a write is accepted
+//   INT_STATUS        abort-done clear through D - 1, set from D
+//
+// ABORT writes through D are refused with PSLVERR and change nothing, and those from D + 1 are
+// accepted and stop nothing. STATUS is also read as the second edge after the ABORT left it,
+// when it must show the drain.
+function string events_register(int unsigned addr);
+  case (addr)
+    RegStatus: return "STATUS";
+    RegAbort: return "ABORT";
+    RegIntStatus: return "INT_STATUS";
+    RegAbortInfo: return "ABORT_INFO";
+    default: return $sformatf("SHADOW+0x%02h", addr - RegShadow);
+  endcase
+endfunction
+
+task events_drain_end(int first, int unsigned addrs[$], inout longint lag);
   tme_job job = new_job(192, 64);
-  string name = lag < 0 ? "drain waiting for a held last beat" :
-      $sformatf("ABORT writes at D%s%0d and D%s%0d", offset < 0 ? "" : "+", offset,
-                offset + 3 < 0 ? "" : "+", offset + 3);
+  string name = "drain waiting for a held last beat";
   longint push_edge;
   longint abort_edge;
   longint release_edge;
   longint drain_end;
+  longint rise;
   longint accepted = -1;
   longint edges[$];
   tme_apb_request requests[$];
   logic [31:0] data;
   bit slverr;
+  if (addrs.size() > 0) begin
+    name = $sformatf("from D%s%0d:", first < 0 ? "" : "+", first);
+    foreach (addrs[i]) name = {name, " ", events_register(addrs[i])};
+  end
   fill_moving(job);
   dram.latency_min = 20;
   dram.latency_max = 90;
@@ -523,39 +555,75 @@ task events_second_abort(int offset, inout longint lag);
   release_edge = abort_edge + 300;
   sink.release_cycle = release_edge;
 
+  // The drain shown by the second edge after the ABORT
+  timing_at(abort_edge + 2 + timing_read_delay, 0, RegStatus, '0, data, slverr);
+  timing.check_value($sformatf("%s: STATUS on edge A+2", name), data, {16'(job.tag), 16'h0003},
+                     32'hFFFF_003F);
+
   if (lag < 0) begin
     events_abort_done(abort_edge, name, drain_end);
     lag = drain_end - release_edge;
   end else begin
     drain_end = release_edge + lag;
-    timing.wait_for(drain_end + offset - 3);
-    requests = '{timing_request(1, RegAbort, job.tag), timing_request(1, RegAbort, job.tag)};
-    timing_send(requests, edges);
-    if (edges[0] != drain_end + offset) begin
-      tb_fail($sformatf("%s: the writes completed on edges %0d and %0d, meant %0d", name, edges[0],
-                        edges[1], drain_end + offset));
+    foreach (addrs[i]) begin
+      requests.push_back(timing_request(addrs[i] == RegAbort, addrs[i],
+                                        addrs[i] == RegAbort ? job.tag : 0));
     end
-    timing.irq_rise(abort_edge, drain_end, name, data);
+    timing.wait_for(drain_end + first - 3);
+    timing_send(requests, edges);
+    if (edges[0] != drain_end + first) begin
+      tb_fail($sformatf("%s: the first access completed on edge %0d, meant %0d", name, edges[0],
+                        drain_end + first));
+    end
+    timing.irq_rise(abort_edge, drain_end, name, rise);
     timing.checks++;
-    if (data != drain_end) begin
-      tb_fail($sformatf("%s: abort-done on edge %0d, the held beat gives %0d", name, data,
+    if (rise != drain_end) begin
+      tb_fail($sformatf("%s: abort-done on edge %0d, the held beat gives %0d", name, rise,
                         drain_end));
     end
+
+    // Every access against the edge it completes on or shows
     foreach (requests[i]) begin
-      longint at = edges[i] - drain_end;
-      if (at <= -2) begin
-        timing.check_value($sformatf("%s: PSLVERR of the write on D%0d", name, at),
-                           requests[i].slverr, 1);
-      end else if (at >= 1) begin
-        timing.check_value($sformatf("%s: PSLVERR of the write on D+%0d", name, at),
-                           requests[i].slverr, 0);
+      longint shown = edges[i] - timing_read_delay;
+      bit ended = shown >= drain_end;
+      string what = $sformatf("%s: %s on edge D%s%0d", name, events_register(addrs[i]),
+                              edges[i] < drain_end ? "" : "+", edges[i] - drain_end);
+      if (requests[i].write) begin
+        timing.check_value($sformatf("%s, PSLVERR", what), requests[i].slverr,
+                           edges[i] <= drain_end);
+        if (!requests[i].slverr && accepted < 0) accepted = edges[i];
+      end else if (requests[i].slverr) begin
+        tb_fail($sformatf("%s answered PSLVERR", what));
       end else begin
-        $display("%s: the write on D%s%0d answered PSLVERR %0b", name, at < 0 ? "" : "+", at,
-                 requests[i].slverr);
+        case (addrs[i])
+          RegStatus: begin
+            timing.check_value(what, requests[i].rdata, ended ? 0 : {16'(job.tag), 16'h0003},
+                               32'hFFFF_003F);
+          end
+          RegIntStatus: begin
+            timing.check_value(what, requests[i].rdata, ended ? 1 << IntAbortDone : 0,
+                               1 << IntAbortDone);
+          end
+          RegAbortInfo: begin
+            logic [31:0] stopped = {15'h0, 1'b1, 16'(job.tag)};
+            if (ended) begin
+              timing.check_value(what, requests[i].rdata,
+                                 {15'h0, !(accepted >= 0 && accepted <= shown), 16'(job.tag)});
+            end else begin
+              timing.checks++;
+              if (requests[i].rdata == stopped) begin
+                tb_fail($sformatf("%s: 0x%08h, the stop is shown before abort-done", what,
+                                  requests[i].rdata));
+              end
+            end
+          end
+          default: begin
+            timing.check_value(what, requests[i].rdata, ended ? 0 : events_shadow(job, addrs[i]));
+          end
+        endcase
       end
-      if (!requests[i].slverr && accepted < 0) accepted = edges[i];
     end
-    timing.wait_for(edges[1] + 6);
+    timing.wait_for(edges[$] + 6);
     apb_read(RegAbortInfo, data);
     timing.check_value($sformatf("%s: ABORT_INFO", name), data,
                        {15'h0, accepted < 0, 16'(job.tag)});
@@ -598,9 +666,21 @@ task test_spec_events();
   events_clear_meets_set(IntBudgetStop, budget_lag);
   events_clear_meets_set(IntBudgetStop, budget_lag);
 
-  // ABORT writes at the end of a drain
-  events_second_abort(0, abort_lag);
-  for (int n = -2; n <= 0; n++) events_second_abort(n, abort_lag);
+  // Accesses at the end of a drain. The runs from D - 2 put one access on D + 1, which shows
+  // D - 1, and those from D - 1 one on D + 2, which shows D.
+  events_drain_end(0, {}, abort_lag);
+  events_drain_end(-2, '{RegAbort, RegAbort, RegAbortInfo, RegIntStatus}, abort_lag);
+  events_drain_end(-1, '{RegAbort, RegAbort, RegAbortInfo, RegIntStatus}, abort_lag);
+  events_drain_end(0, '{RegAbort, RegAbort, RegAbortInfo}, abort_lag);
+  events_drain_end(-2, '{RegAbort, RegStatus, RegAbortInfo, RegShadow}, abort_lag);
+  events_drain_end(-1, '{RegAbort, RegStatus, RegAbortInfo, RegShadow}, abort_lag);
+  events_drain_end(0, '{RegAbort, RegAbortInfo, RegAbort, RegAbortInfo}, abort_lag);
+  events_drain_end(-2, '{RegIntStatus, RegShadow + 'h04, RegStatus}, abort_lag);
+  events_drain_end(-1, '{RegIntStatus, RegShadow + 'h04, RegAbortInfo}, abort_lag);
+  events_drain_end(-2, '{RegShadow + 'h10, RegAbortInfo, RegIntStatus}, abort_lag);
+  events_drain_end(-1, '{RegShadow + 'h10, RegAbortInfo, RegStatus}, abort_lag);
+  events_drain_end(-2, '{RegStatus, RegIntStatus, RegShadow + 'h38}, abort_lag);
+  events_drain_end(-1, '{RegStatus, RegIntStatus, RegShadow + 'h38}, abort_lag);
 
   // Registers across a drain. Reads land on the two idle edges at abort-done in about half of
   // the runs, so there are four.
