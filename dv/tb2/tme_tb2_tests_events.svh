@@ -1,11 +1,11 @@
 // Interrupt events, irq_o and the abort cutoff of each engine, edge by edge at the ports
 
 tme_engine_monitor monitors[Engines];
-// Edges from the last beat's handshake of a flagged record to its INT_STATUS bit, and the read
-// delay of the APB slave: a read completing on edge C shows the registers as edge C - delay
-// left them
+// Edges from the last beat's handshake of a flagged record to its INT_STATUS bit
 longint event_flag_lag = -1;
-int unsigned event_read_delay;
+// A read returns the register as it was in its setup phase, so a read completing on edge C shows
+// what edge C - 2 left
+const int event_read_delay = 2;
 
 function int unsigned window(int unsigned engine, int unsigned addr);
   return engine * WindowBytes + addr;
@@ -64,8 +64,9 @@ endtask
 // flagged record or the job's end with the sink holding the last beat, or a write error. The
 // bit must be clear while the beat waits and set, with irq_o risen on the same edge, within
 // two edges of the handshake. Its info register is read as that second edge left it, and the
-// other engine's registers and irq_o must show nothing of it.
-task event_trial(int unsigned engine, int unsigned event_bit);
+// other engine's registers and irq_o must show nothing of it. Once the lag of a budget stop is
+// known, probe places an INT_STATUS read instead, on that many edges after the bit's edge.
+task event_trial(int unsigned engine, int unsigned event_bit, int unsigned probe = 0);
   int unsigned other = 1 - engine;
   tme_frame frame = event_frame(engine, 1, 1);
   tme_job job = frame.jobs[engine];
@@ -74,13 +75,13 @@ task event_trial(int unsigned engine, int unsigned event_bit);
   tme_engine_monitor seen = monitors[engine];
   string name = $sformatf("%s %s", target.name, event_name(event_bit));
   bit held = event_bit != IntWriteError;
-  bit measure = 0;
+  bit probing = probe > 0;
   int unsigned errors = seen.error_b.size();
   int unsigned error_addr;
   int unsigned early = 0;
   logic [1:0] resp = engine == 0 ? AxiRespSlverr : AxiRespDecerr;
   logic [31:0] data;
-  logic [31:0] lag_read;
+  logic [31:0] probe_read;
   logic [31:0] other_done;
   logic [31:0] other_abort;
   longint first;
@@ -139,10 +140,12 @@ task event_trial(int unsigned engine, int unsigned event_bit);
       end
     end
 
-    // The second budget stop reads INT_STATUS on the edge after the one on which the first set
-    // it, which tells whether a read shows the edge before it or the one before that
-    measure = event_bit == IntBudgetStop && event_flag_lag >= 0 && event_read_delay == 0;
-    if (measure) window_read_at(engine, release_edge + event_flag_lag + 1, RegIntStatus, lag_read);
+    if (probing) begin
+      if (event_bit != IntBudgetStop || event_flag_lag < 0) begin
+        $fatal(1, "%s: a probe needs the lag of a budget stop", name);
+      end
+      window_read_at(engine, release_edge + event_flag_lag + probe, RegIntStatus, probe_read);
+    end
 
     event_wait_records(engine, job, 1, name);
     event_edge = seen.record_edge[job.tag];
@@ -163,7 +166,7 @@ task event_trial(int unsigned engine, int unsigned event_bit);
   end
 
   // The info register as the second edge after the event left it
-  if (event_read_delay > 0 && !measure) begin
+  if (!probing) begin
     longint at = event_edge + 2 + event_read_delay;
     string what = $sformatf("%s on edge %0d", name, event_edge);
     case (event_bit)
@@ -196,13 +199,15 @@ task event_trial(int unsigned engine, int unsigned event_bit);
   end
   if (event_bit == IntBudgetStop && event_flag_lag < 0) begin
     event_flag_lag = rise - event_edge;
-  end else if (measure) begin
+  end else if (probing) begin
+    longint shown = release_edge + event_flag_lag + probe - event_read_delay;
     if (rise != release_edge + event_flag_lag) begin
       tb_fail($sformatf("%s: the bit came %0d edges after the last beat, before %0d", name,
                         rise - release_edge, event_flag_lag));
     end
-    event_read_delay = lag_read[event_bit] ? 1 : 2;
-    $display("APB reads show the registers as edge C - %0d left them", event_read_delay);
+    seen.check_value($sformatf("%s: INT_STATUS read on edge %0d, showing edge %0d (bit set on %0d)",
+                               name, shown + event_read_delay, shown, rise), probe_read,
+                     shown >= rise ? 1 << event_bit : 0, 1 << event_bit);
   end
 
   // The other engine, still running, shows nothing of it
@@ -326,6 +331,7 @@ task abort_trial(int unsigned engine, bit mid_record);
   string name = $sformatf("%s abort %s", target.name, mid_record ? "mid-record" : "mid-search");
   logic [31:0] other_abort;
   logic [31:0] data;
+  logic [31:0] status;
   longint abort_edge;
   longint done_edge;
   longint address_cut;
@@ -361,6 +367,7 @@ task abort_trial(int unsigned engine, bit mid_record);
   if (requests[0].slverr) tb_fail($sformatf("%s: the ABORT write answered PSLVERR", name));
   address_cut = abort_edge + 2;
   record_cut = abort_edge + 3;
+  window_read_at(engine, abort_edge + 2 + event_read_delay, RegStatus, status);
 
   // Abort-done, then a while for anything left on the ports
   done_edge = -1;
@@ -402,7 +409,10 @@ task abort_trial(int unsigned engine, bit mid_record);
                       done_edge, seen.last_response, seen.last_beat));
   end
 
-  // Registers of both windows
+  // Registers of both windows, STATUS showing the drain by the second edge after the write
+  seen.check_value($sformatf("%s: STATUS on edge A+2 (abort-done on A+%0d)", name,
+                             done_edge - abort_edge), status,
+                   abort_edge + 2 < done_edge ? {16'(job.tag), 16'h0003} : 32'h0, 32'hFFFF_003F);
   apb_read_check(engine, RegAbortInfo, {15'h0, 1'b1, 16'(job.tag)});
   apb_read_check(engine, RegStatus, 0);
   apb_read_check(other, RegAbortInfo, other_abort);
@@ -439,13 +449,11 @@ task test_events();
 
   irq_trial();
 
-  // The two budget stops measure the flag's lag and the read delay
+  // The first budget stop measures the flag's lag, and the next two read INT_STATUS as the edge
+  // before the bit's and the bit's own edge left it
   event_trial(0, IntBudgetStop);
-  event_trial(1, IntBudgetStop);
-  if (event_read_delay == 0) begin
-    tb_fail("the read delay of the APB slave could not be measured");
-    event_read_delay = 1;
-  end
+  event_trial(1, IntBudgetStop, 1);
+  event_trial(0, IntBudgetStop, 2);
   foreach (engines[e]) begin
     event_trial(e, IntMarked);
     event_trial(e, IntDone);
