@@ -24,8 +24,8 @@ task release_job_end();
 endtask
 
 // Poll STATUS after a push until the job runs. The job started on an edge from idle_cycle - 1
-// to busy_cycle - 1, given the access edges of the last read that saw the block idle and the
-// first that saw it busy, since a read can return a register as it was one edge earlier.
+// to busy_cycle - 2, given the access edges of the last read that saw the block idle and the
+// first that saw it busy, since a read returns a register as it was in its setup phase.
 task wait_busy(tme_job job, output longint idle_cycle, output longint busy_cycle);
   logic [31:0] status;
   idle_cycle = access_cycle;
