@@ -299,31 +299,20 @@ Synthesis's own estimate of the layout, with the clock tree and the buffers
 that repair will add, meets the clock with 393 ps to spare in the small
 build, 274 ps in the large one and 202 ps in the tile build.
 
-The tile build used to miss the clock before repair at three endpoints, with a
-total of -80.5 ps. Two were bits of one interpolator's vertical pass
-(-40.2 ps and -24.1 ps), and the third was the reservation count of tme_rd
-behind ARREADY (``axi_rsp_i[264]`` to ``reserved_q[6]``, -16.1 ps). The large
-build, whose tme_fme and tme_rd are the same RTL with the same configuration,
-met the same paths with only +1.8 ps to spare, so the three misses were the
-spread between two syntheses of the same logic.
+All three builds meet the clock before repair, with no negative slack
+anywhere. Two structures keep the large and tile builds there. The
+interpolator's vertical pass registers four sums of two taps and adds them in
+the next stage, and every output row takes its own kept copy of the vertical
+phase. tme_rd's reservation count takes ARREADY through its own kept copy of
+the AR valid rather than from the grant, which drives every AR register, and
+a burst returns its credit a cycle after its last beat, so the R channel
+does not reach the count. The count has +670.4 ps in the small build,
++666.3 ps in the large build and +695.8 ps in the tile build (``make
+synth-small``, ``make synth-large``, ``make synth-tile``). Note that a path
+whose RTL does not change can move by up to about 60 ps between two
+syntheses of a changed block.
 
-The vertical pass now registers four sums of two taps instead of two of four
-and adds them in the next stage, so its latency is unchanged, and every
-output row takes its own kept copy of the vertical phase. Synthesis had
-built tme_rd's count from the grant, which drives every AR register, so
-ARREADY reached it through two nets of about 50 loads each and an adder. The
-count now takes ARREADY through its own kept copy of the AR valid, and a
-burst returns its credit a cycle after its last beat, so the R channel no
-longer reaches the count either. In this revision's runs the count has
-+670.4 ps in the small build, +666.3 ps in the large build and +695.8 ps in
-the tile build. All three builds meet the clock before repair, with no
-negative slack anywhere. The worst endpoints lie in the APB read data of
-tme_regs (small), the refinement table's write data (large) and the SATD
-accumulators of the refinement tracker (tile). Between two runs, paths whose
-RTL did not change moved by up to about 60 ps.
-
-The SATD block of each refinement slot registers
-the 4-point transforms of the rows apart from those of the columns, because
+The SATD block of each refinement slot registers the 4-point transforms of the rows apart from those of the columns, because
 the residual, its clip and all four butterfly levels of a 4x4 transform did
 not fit in one cycle behind the interpolator's output in the large build.
 ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M cells), and its
@@ -332,9 +321,10 @@ large run must have no other large job beside it, and neither must the tile
 build's run.
 
 tme_tile2 holds two engines of the tile build, so a synthesis of the whole
-would need about twice the memory of the large build's run (9.2 GB), which
-a machine shared with layouts cannot spare. We synthesize it with both engines as black boxes
-(``make synth-tile2``), which builds only the block's own logic: the APB
+would need about twice the memory of the large build's run (9.2 GB), which a
+machine shared with layouts cannot spare. We synthesize it with both engines
+as black boxes (``make synth-tile2``), which builds only the block's own
+logic: the APB
 address decode, the register that remembers the addressed engine, the
 response multiplexer and the OR of the two interrupts. The AXI and record
 ports pass straight through. Synthesis has no timing of an engine at its
@@ -342,8 +332,8 @@ pins, so the paths through the block into and out of an engine are not timed
 as a whole. Only PSEL passes through logic of the block on its way into an
 engine (two gates of the decode), and only the response and the interrupt on
 their way out. A timing of the block with the tile build's netlist in both
-engines held 17.0 GB after six minutes, still reading the netlists, and was
-stopped, so it has no figures.
+engines did not finish on a shared machine (17.0 GB after six minutes), so
+the block has no timing as a whole.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
@@ -361,12 +351,11 @@ of tme_fme are synthesized with ``DESIGN_NAME`` set to their own names, which
 selects the split of the patch read (see Port budgets below).
 
 A slot synthesized alone is built down to the aim of 85% of the period, with
-ripple adders in the interpolator, so its slack near +290 ps shows that aim
-rather than the depth of the logic. The interpolator's vertical pass gave
-+287.5 ps with two four-tap halves and +353.7 ps with four two-tap quarters in
-the large configuration, and +316.3 ps and +291.0 ps in the small one. The
-large slot's SATD row register went from +430.6 ps to +288.5 ps between the
-same two runs with its RTL unchanged.
+ripple adders in the interpolator, so its slack near +300 ps shows that aim
+rather than the depth of the logic. tme_win of the large build misses the
+clock alone, by 32.1 ps from the state of a lane's strip fetch into its
+address register, a path that meets the clock in the whole-block run of
+``make synth-large``.
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -377,7 +366,7 @@ same two runs with its RTL unchanged.
      - Measured by
    * - tme_win
      - (not run alone)
-     - +4.7
+     - -32.1 (396,371 cells)
      - ``make synth-large SYNTH_TOP=tme_win``
    * - tme_fme around its hardened blocks, which stay black boxes
        (``DESIGN_NAME=tme_fme`` selects its port budgets)
@@ -397,8 +386,8 @@ same two runs with its RTL unchanged.
      - (not a block)
      - ``make synth-small SYNTH_TOP=tme_fme_satd``
    * - tme_fme_slot, one refinement slot, at the SATD row register
-     - +421.5 (the slot's worst, +291.0, is in the interpolator)
-     - +288.5 (the slot's worst)
+     - +293.2 (184,342 cells)
+     - +317.4 (206,450 cells)
      - ``make synth-small SYNTH_TOP=tme_fme_slot``, and the same for large
    * - tme_mvp, with the stages of synthesis kept
      - +133.9 (76,480 cells)
@@ -410,12 +399,12 @@ same two runs with its RTL unchanged.
      - ``DESIGN_NAME=tme_bi make synth-large SYNTH_TOP=tme_bi``, with the
        large configuration
    * - tme_seq
-     - +269.8
-     - +271.4
+     - +294.5 (3,789 cells)
+     - +297.5 (3,853 cells)
      - ``make synth-small SYNTH_TOP=tme_seq``, and the same for large
    * - tme_out
-     - +308.2
-     - +347.3
+     - +257.1 (9,715 cells)
+     - +214.3 (12,805 cells)
      - ``make synth-small SYNTH_TOP=tme_out``, and the same for large
 
 Layout
