@@ -473,6 +473,15 @@ in the SDC:
        through its own clock tree (320 ps at WC). The first four taps of the
        horizontal pass missed half the period by 90 ps in synthesis.
 
+One input of tme_regs has logic of tme_top in front of it that no port
+budget counts. tme_top works out ``job_ended_i`` from the B handshake and
+TREADY at the block's ports through two glue cells (about 100 ps), while the
+SDC gives those ports the SoC's half of the period and the input of
+tme_regs the other half. The whole-block synthesis times the path as it
+stands, and its worst path through ``job_ended_i``, from BVALID into the
+interrupt register of tme_regs, has +720.8 ps to spare (``make
+synth-small``), which covers the two cells.
+
 The minimum input delay of a unit counts a fast clock-to-Q (32 ps) from the
 earliest clock arrival at any register clock pin of the unit, flops and RAM
 macros alike, at each corner. In the whole block the neighbour that drives the
