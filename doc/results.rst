@@ -429,10 +429,10 @@ the design name selects its port budgets, and laid out with ``BUILD=large``::
    make pnr UNIT=tme_bi BUILD=large
 
 tme_mvp is synthesized alone in the same way, with the inner stages of
-synthesis kept for the equivalence checker, which takes them as hints
-(``tools/README.rst`` gives the commands). Synthesis merges, removes or fixes
+synthesis kept for the equivalence checker, which takes them as hints (Team
+tools, Equivalence, gives the commands). Synthesis merges, removes or fixes
 about 520 of its registers (constant low bits of the costs, sign bits, bits
-that nothing reads), and without the hints the checker found no relation
+that nothing reads), and without the hints the checker finds no relation
 between the registers of the routed netlist and the RTL within 7,200 s. The
 stages of the whole block cannot serve a unit's check.
 
@@ -508,17 +508,17 @@ every step and synthesis does not know.
 Unit layouts
 ~~~~~~~~~~~~
 
-Every layout in the table was made with the current SDC, in which ``rst_ni``
-is timed and the min input delay counts from the earliest register clock. All
-units were laid out and proved again for it. tme_regs and tme_out were cut
-from the ``make synth-small`` run of this revision (+122.6 ps), which holds
-their mended RTL. The other units of the small build were cut from the run
-before it (+136.9 ps), whose RTL of these units is the same. The merge between
-the two changed only the drain bounds of the package configurations, which no
-unit reads, and ``make equiv`` proved every routed netlist equal to the RTL
-after the merge. tme_mvp and the blocks of tme_fme were cut from their own
-syntheses (Units synthesized alone), and tme_bi from its own run of ``make
-synth-large SYNTH_TOP=tme_bi`` (146,028 cells, +358.1 ps).
+Every layout in the table was made with this revision's SDC, in which
+``rst_ni`` is timed and the min input delay counts from the earliest register
+clock. tme_regs and tme_out were cut from this revision's ``make
+synth-small`` run (+122.6 ps). The other units of the small build were cut
+from an earlier ``make synth-small`` run (+136.9 ps), whose RTL differs from
+this revision's only in tme_regs, tme_out, tme_top and the drain bounds of
+the package configurations, which no unit reads. ``make equiv`` proved every
+routed netlist equal to this revision's RTL. tme_mvp and the blocks of
+tme_fme were cut from their own syntheses (Units synthesized alone), and
+tme_bi from ``make synth-large SYNTH_TOP=tme_bi`` (146,028 cells,
++358.1 ps).
 
 The slacks are those of the final timing on the extracted wires (``make pnr``
 and its ``summary.txt``), with the min input delay anchored at the earliest
@@ -641,10 +641,9 @@ pins of the flops.
      - no final timing
      - not proved (see below)
 
-All units but tme_bi are of the small build. Every unit meets every limit but
-tme_fme (see tme_fme and its hardened blocks) and tme_win, which misses hold
-at BC by 10.8 ps from ``rd_beat_i[95]`` into
-``beat_q[95]`` (see Notes by unit). Removal is the tightest of the reset
+All units but tme_bi are of the small build. Every unit meets every limit
+except tme_fme (see tme_fme and its hardened blocks) and tme_win, which
+misses hold at BC (see Notes by unit). Removal is the tightest of the reset
 checks, with 15.4 ps to 97.0 ps at BC, because ``rst_ni`` may change 32 ps
 after the earliest register clock like any other input, and hold repair pads
 the reset tree as it pads any input path. Recovery leaves at least 538 ps at
@@ -652,10 +651,10 @@ WC.
 
 The earliest register clock is often a RAM macro's clock pin (tme_mvp,
 tme_win), because the tree takes the macros' own insertion delay into account.
-In seven of the twelve layouts the final timing found another pin earliest
-than the hold repair after the clock tree had used, and the pin of the repair
-reached its clock up to 3.5 ps later (tme_mvp at WC). Where that left a path
-short of hold, the unit's hold margin now covers it (tme_mvp).
+In seven of the twelve layouts with a final timing, the earliest pin on the
+extracted wires is not the one that the hold repair after the clock tree
+used, and the repair's pin reaches its clock up to 3.5 ps later (tme_mvp at
+WC). The hold margins of the units cover that shift.
 
 tme_fme and its hardened blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -924,32 +923,45 @@ below when they abut. tme_win and tme_mvp put their pins on the top and bottom
 edges only, because the macros cover the sides. tme_fme keeps its pins off
 the west edge, which the patch RAM blocks' own pins face, and the patch RAM
 block keeps its pins off its bottom edge, so that the gap above a RAM in the
-column serves that RAM's top pins alone. In a column pair the unmirrored column is moved
-by 8 nm, so that its pins lie between M5 tracks as the mirrored column's pins
-do. A pin on a track gets a via whose M4 pad comes too close to the macro's
+column serves that RAM's top pins alone. In a column pair the unmirrored
+column is moved by 8 nm, so that its pins lie between M5 tracks as the
+mirrored column's pins do. A pin on a track gets a via whose M4 pad comes too close to the macro's
 own M4 blockage 76 nm away.
-
-For tme_win a squarer die (229.0 um x 395.3 um) with the ring RAMs in four
-columns shortens the clock tree by only about 40 ps, because most of its delay
-is in its eleven levels of buffers rather than in its wire. It leaves less
-setup slack on a read request port and 150 maximum-slew violations, so the two
-columns stay.
 
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_bi aims its hold repair 10 ps past zero before routing, tme_mvp 15 ps,
-tme_hv and tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because
-their routed wires took some hold slack from short paths that met hold before
-routing. In tme_bi this is ``block_i`` into the first block's sum registers,
-which missed hold at BC by 2.1 ps with no margin. In tme_mvp the final timing
-also found a RAM clock 0.8 ps earlier at BC than the reference of the repair,
-which left ``line_i`` short of hold into the line buffer RAM by 0.3 ps with
-10 ps. In tme_win they are inputs from ``rd_beat_i``. In tme_hv they are the
-write data of the V ring RAMs, whose clock arrives about 40 ps after that of
-the flops that drive them. The hold repair after the clock tree
-(``syn/repair_hold.tcl``) takes the same margin, because the flow's own hold
-repair after it has no buffers left to spend.
+Hold repair aims past zero in five units (``HOLD_SLACK_MARGIN``), because
+their routed wires take some hold slack from short paths that met hold
+before routing:
+
+.. list-table:: Hold margins (``syn/config.mk``)
+   :header-rows: 1
+
+   * - Unit
+     - Margin
+     - Paths that need it
+   * - tme_bi
+     - 10 ps
+     - ``block_i`` into the first block's sum registers
+   * - tme_mvp
+     - 15 ps
+     - Short paths between the trackers' registers, and ``line_i`` into the
+       line buffer RAM
+   * - tme_hv
+     - 20 ps
+     - Write data of the V ring RAMs, whose clock arrives about 40 ps after
+       that of the flops that drive them
+   * - tme_win
+     - 20 ps
+     - Inputs from ``rd_beat_i``
+   * - tme_fme
+     - 30 ps
+     - The loader's patch registers
+
+The hold repair after the clock tree (``syn/repair_hold.tcl``) takes the same
+margin, because the flow's own hold repair after it has no buffers left to
+spend.
 
 .. list-table:: Hold buffers and run times (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -957,69 +969,59 @@ repair after it has no buffers left to spend.
    * - Unit
      - Hold buffers: flow after the clock tree + ``syn/repair_hold.tcl`` + global route
      - Layout time, peak memory
-     - Equivalence check
+     - Equivalence check, peak memory
    * - tme_regs
      - 5,600 + 2,833 + 333
      - 57 s, 0.7 GB
-     - proved in 5 s, 0.3 GB
+     - 0.3 GB
    * - tme_rd
      - 5,542 + 4,383 + 251
      - 62 s, 0.6 GB
-     - proved in 45 s, 0.3 GB
+     - 0.3 GB
    * - tme_bi (large build)
      - 34,852 + 66,771 + 2,953
      - 4.1 minutes, 3.0 GB
-     - proved in 271 s (273 s of CPU time), 2.6 GB, with the stages of its
-       own synthesis
+     - 2.6 GB (273 s of CPU time), with the stages of its own synthesis
    * - tme_hv
      - 27,368 + 8,546 + 3,310
      - 4.8 minutes, 3.1 GB
-     - proved in 32 s, 0.7 GB
+     - 0.7 GB
    * - tme_win
      - 13,058 + 4,867 + 752
      - 3.5 minutes, 2.1 GB
-     - proved in 18 s, 0.4 GB
+     - 0.4 GB
    * - tme_mvp
      - 17,387 + 18,479 + 1,930
      - 3.0 minutes, 1.7 GB
-     - proved in 72 s, 1.9 GB, with the stages of its own synthesis
+     - 1.9 GB, with the stages of its own synthesis
    * - tme_fme_interp
      - 5,461 + 1,929 + 679
-     - 10.4 minutes, 2.6 GB
-     - proved in 372 s (360 s of CPU time), 3.3 GB, with the stages of its own
-       synthesis
+     - (see tme_fme and its hardened blocks)
+     - 3.3 GB (360 s of CPU time), with the stages of its own synthesis
    * - tme_fme_satd
      - 805 + 0 + 389
-     - 101 s, 0.7 GB
-     - proved in 35 s, 0.6 GB, with the stages of its own synthesis
+     - (see tme_fme and its hardened blocks)
+     - 0.6 GB, with the stages of its own synthesis
 
 Every layout ran with ``PNR_JOBS=3``, two at a time, on a machine shared with
 other work. The layout summary gives the larger of the first two hold buffer
-figures as the hold buffers after the clock tree. With the min input delay
-held from the earliest register clock, the repair of ``syn/repair_hold.tcl``
-pads far more input paths than before, most of all in tme_bi.
+figures as the hold buffers after the clock tree. The repair of
+``syn/repair_hold.tcl`` pads the input paths, whose min delay is held from
+the earliest register clock, and spends the most buffers in tme_bi.
 
-Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
-buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
-to spare at WC and 10 ps to 30 ps at BC. 85% sit on the loop from a register's
-output back to its own input through its enable multiplexer, nearly all in
-the trackers (``u_track``). Such a loop has no skew, but its hold check still
-adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
-all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
-on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
-
-The clock tree of tme_win's tall die reached the source RAMs 174 ps and the far
-ring flops 556 ps after the edge at WC. With the inputs held from the RAMs,
-hold repair put up to 30 buffers on a path from ``job_i`` and missed setup by
-108.1 ps, so the tree of tme_win is built with a skew limit of 150 ps
-(``CTS_ARGS`` in ``syn/config.mk``). It now reaches its registers 313 ps to
-483 ps after the edge at WC and 199 ps to 302 ps at BC. The worst setup path
-at WC runs from a ring RAM to the refinement window data
+tme_win's die is tall, and without a limit its clock tree reached the source
+RAMs 174 ps and the far ring flops 556 ps after the edge at WC. Hold repair of
+the inputs, held from the RAMs, then put up to 30 buffers on a path from
+``job_i`` and missed setup by 108.1 ps, so the tree of tme_win is built with a
+skew limit of 150 ps (``CTS_ARGS`` in ``syn/config.mk``). It reaches the
+registers 313 ps to 483 ps after the edge at WC and 199 ps to 302 ps at BC.
+The worst setup path at WC runs from a ring RAM to the refinement window data
 (``fme_ref_data_o``), with 103.9 ps to spare under the 80/20 split of the
-window data. The routed wires left three input paths short of hold at BC,
-the worst by 10.8 ps from ``rd_beat_i[95]`` into ``beat_q[95]``, after the
-repair had aimed 20 ps past zero. This miss stands (``make pnr UNIT=tme_win
-BUILD=small``) and is listed in ``dv/known_issues.txt``.
+window data. The routed wires leave three input paths short of hold at BC,
+although the repair aims 20 ps past zero: by 10.8 ps from ``rd_beat_i[95]``
+into ``beat_q[95]``, by 3.7 ps from ``rd_beat_i[121]`` and by 0.9 ps from
+``fme_src_x_i[2]`` (``make pnr UNIT=tme_win BUILD=small``). The miss is
+listed as ``layout_tme_win_hold`` in ``dv/known_issues.txt``.
 
 Gate-level tests
 ----------------
