@@ -1270,31 +1270,25 @@ bound.
 Mutants
 -------
 
-``make mutants`` applies the 46 rows of ``dv/mutants/table.rst``, drawn with
-``shuf`` across every unit and half of them in control logic, each to a copy
-of the RTL. 43 are killed by their test, one is proved equivalent and two are
-waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
+``make mutants`` applies the 46 rows of the mutant table (Mutants, in
+``dv/mutants/``), drawn with ``shuf`` across every unit and half of them in
+control logic, each to a copy of the RTL. 43 are killed by their test, one
+is proved equivalent and two are waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
 every unit, so ``make mutants MUTANTS=ci`` in CI runs every row.
 
-Eight of the rows (M42 to M49) were drawn for the tile split, six from the lines
-it added to the units and two from tme_tile2, and all eight are killed. Their
-tests are the units' tile tests and ``tile2_apb``. M43's line turned out to
-belong to a check of tme_hv rather than to the design, so its kill comes from
-that check's own assertion (the table gives the details).
+Eight of the rows (M42 to M49) cover the tile split, six from the lines it
+added to the units and two from tme_tile2, and all eight are killed by the
+units' tile tests and ``tile2_apb``. M43's line belongs to a check of tme_hv
+rather than to the design, so its kill comes from that check's own assertion
+(the table gives the details).
 
-The eight rows add about 220 s to 240 s of CPU time to ``make mutants
-MUTANTS=ci``, close to half of it in the runs of ``tile2_apb``. A mutant now
-starts as soon as the clean run of its own test has passed, so the clean run of
-``tile2_apb``, the longest of them, holds back only its own two rows. We have
-measured the lane only on a machine busy with other work (a load average of 30
-to 45 on eight cores), beside the revision without the new rows and with four
-jobs each. It took 788 s against 781 s. In both runs M30 and M37 reached the
-300 s wall-clock limit of a run, which the lane counts as a failure. Their
-faults left the testbench waiting until its own time limit, 10 and 20 million
-cycles on. The output and bi-prediction testbenches now bound every CTU at
-four times its mean cycles, worked out from the job's own settings, which
-kills M30 at cycle 4,440 and M37 at cycle 4,897. With that, the lane took
-251 s in ``.ci/run`` beside the other two lanes.
+A mutant starts as soon as the clean run of its own test has passed, so the
+clean run of ``tile2_apb``, the longest of them, holds back only its own two
+rows. A run that reaches the 300 s wall-clock limit counts as a failure of
+the lane, so the output and bi-prediction testbenches bound every CTU at four
+times its mean cycles, worked out from the job's own settings. A mutant that
+stalls a CTU then fails in cycles rather than at the testbench's own time
+limit (M30 at cycle 4,440 and M37 at cycle 4,897).
 
 CI run time
 -----------
