@@ -1300,154 +1300,45 @@ share the second, and the proofs and the mutants the third. Coverage runs at a
 lower priority, because its tests have two hours each, while a test of ``make
 test`` fails after 1,800 s and a proof after 900 s of wall time. It therefore
 gets the cores mostly after the tests have ended and is the last lane to
-finish.
+finish. Each target prints its own log with its wall and CPU time, and the
+README gives the time of the latest full run. The requirements aim at half
+an hour for CI.
 
-On a clean clone with an empty HOME, on a machine of eight cores, the run of
-the previous revision took 1,934 s (32 minutes) and 14,635 s of CPU time,
-with every target passing (``make test`` 945 s and ``make coverage`` 1,916 s of
-wall time). The run of this revision, on a clean clone with an empty HOME but
-on a machine of eight cores that was also running a layout and its proof,
-took 4,082 s (68 minutes) and 21,968 s of CPU time, with every target passing.
-It has not been timed on a clean machine. The requirements aim at half an hour
-for CI.
+The coverage list holds only the models and tests that add a point (see
+Coverage). It runs in its own order, the small build's top-level tests
+first, then the large build's, then the unit tests, whose models are built
+last, so that no slot waits for the large model while the small one is ready.
+``.ci/run`` updates the package index only when a package is missing.
 
-.. list-table:: Targets of ``.ci/run`` in this revision's run, beside a layout
-   :header-rows: 1
+Every test runs on one simulator thread, the long runs marked ``+long`` too,
+which start first (Team tools, Simulation). Of the long runs, the five tile
+measurements start first. Their pictures are 7680 wide, twice the width of
+the other long runs, and the two latency figures are the longest runs of the
+list. The reference model's C sources are built once per run rather than
+once per test. Lint checks the builds side by side and the RAM wrappers once,
+and checks the tile build within tme_tile2, which places its top twice with
+no parameters, so the wall time of ``make lint`` is that of the tme_tile2
+check alone.
 
-   * - Target
-     - Wall time
-     - CPU time
-   * - ``make lint``
-     - 174 s
-     - 149 s
-   * - ``make elab``
-     - 18 s
-     - 13 s
-   * - ``make test``
-     - 2,850 s
-     - 13,245 s
-   * - ``make coverage``
-     - 4,081 s
-     - 6,845 s
-   * - ``make formal``
-     - 663 s
-     - 1,101 s
-   * - ``make mutants MUTANTS=ci``
-     - 580 s
-     - 616 s
-
-``make test`` ran 246 lines, 243 passing and the three listed failures.
-Coverage built its 18 models in 3,827 s of CPU time, the longest in 3,155 s
-of wall time at the lane's lower priority.
-
-Since coverage is the last lane to finish, its list now holds only the models
-and tests that add a point. A ``make coverage`` run of the previous list (162
-tests in 27 models, ``JOBS=4``, on a machine shared with other runs) gave the
-data, from which ``dv/coverage_redundant.py`` kept 47 tests in 18 models. Nine
-unit models left, which took 1,535 s of CPU time to build, and 115 tests, of
-which the large build's top-level tests took 3,620 s. Every RTL line and cover
-point that the full list hit is still hit (see Coverage). The figures of the
-current list were first computed from that run's own time files, and a
-``make coverage`` run of the current list then measured them.
-
-.. list-table:: Coverage lists (``make coverage``)
-   :header-rows: 1
-
-   * - List
-     - Models
-     - Tests
-     - Model builds, CPU time
-     - Tests, CPU time
-     - Total CPU time
-   * - Previous list, measured
-     - 27
-     - 162
-     - 4,033 s
-     - 5,586 s
-     - 9,619 s
-   * - Current list, computed from that run
-     - 18
-     - 47
-     - 2,498 s
-     - 1,400 s
-     - 3,898 s
-   * - Current list, measured
-     - 18
-     - 47
-     - 2,280 s
-     - 1,147 s
-     - 3,437 s
-
-The measured total is that of the whole target, the report included. The run
-of the current list took 913 s of wall time with ``JOBS=4``, on the same
-shared machine under a lighter load than the first run. ``.ci/run`` has not
-been timed with the new list.
-
-Two smaller changes remove waits. The runner used to order the coverage list
-as it orders ``make test``, with the large build's top-level tests ahead of
-the small build's, so all four slots of the run above waited 281 s for the
-large model while the small model stood ready. The coverage list now runs in
-its own order, the small build's top-level tests first, then the large
-build's, then the unit tests, whose models are built last. ``.ci/run`` also
-updates the package index only when a package is missing. On the machine
-above the update took 9 s and the install of packages already present 19 s,
-and the whole install step now takes 3 s.
-
-The simulator runs each test on one thread, the long runs marked ``+long``
-too, which start first. Its default thread counts spent up to twice the CPU
-time on the same run with no gain in wall time once eight tests shared the
-cores, and a second thread still cost a long run 5% to 25% more (Team tools,
-Simulation). The reference model's C sources are built once per run rather
-than once per test.
-
-The tile split added about 3,700 s of CPU time to ``make test``, 2,300 s of it
-in the tile measurements. On the tile split's first revision the target took
-1,504 s of wall time and 10,581 s of CPU time (231 tests, beside a layout for
-its first 20 minutes), and ``make lint`` took 275 s. We then made three
-changes to the test lane:
-
-* The long runs take one simulator thread instead of two. The tile throughput
-  and latency-200 runs gave the same cycle counts on one thread as on two.
-* Of the long runs, the five tile measurements start first. Their pictures
-  are 7680 wide, twice the width of the other long runs, and the two latency
-  figures are the longest runs of the list at about 600 s of CPU time each.
-* Lint checks the builds side by side and the RAM wrappers once, and checks
-  the tile build within tme_tile2, which places its top twice with no
-  parameters. A width fault and an unused signal placed in a copy of the tile
-  build's top were both reported in the check of tme_tile2, by Verilator in
-  each case and by slang for the width. On a machine shared with several
-  layouts ``make lint`` took 197 s of CPU time against 280 s, and its wall
-  time is now that of the tme_tile2 check alone.
-
-We also tried running each tile of a measurement in a line of its own, so
-that the halves run side by side. This was done while refinement still freed
-a group's patch buffer after the write-out of its winners. The left tile gave
-the same cycle counts as in the run of both tiles, but the right tile took
-3,101.6 and 3,141.4 cycles per CTU at read latencies 64 and 200, against
-3,100.1 and 3,141.0 after the left tile. The engine's read arbiter started
-the right tile from the same stream in both runs. We put the difference down to the memory model, which
-returns the bursts of several ready IDs in a random order from a random
-stream that the left tile has advanced in the one run and not in the other.
-A line of its own also added about 70 s of CPU time for the compile and the
-picture, so each measurement keeps both tiles in one run.
-
-The reference-read figure keeps its own run on a picture of 1536x384. The
-throughput pictures have two CTU rows, so that no CTU's window lies inside the
-picture vertically and they have no interior CTU to count.
+Each tile measurement runs both tiles in one line of ``dv/tests.list``. A
+line per tile would add about 70 s of CPU time for the compile and the
+picture. The reference-read figure keeps its own run on a picture of
+1536x384, because the throughput pictures have two CTU rows, so that no
+CTU's window lies inside the picture vertically and they have no interior
+CTU to count.
 
 A coverage build spends most of its time in the C++ compiler, on a few
 functions of 50,000 to 61,000 lines. We split them at 2,000 statements and
 compile the hot code at -O1, which builds the refinement unit's model in 126 s
-instead of 198 s at Verilator's default, with a test as fast and the same
-coverage file. Every C++ file of a model loads its precompiled header, which
+instead of 198 s at Verilator's default (``make coverage``), with a test as
+fast and the same coverage file. Every C++ file of a model loads its precompiled header, which
 is 130 MB in the large build and takes about a second to load, so the models
 are written in files of 60,000 statements. Verilator's run-time library is
 the same for every model, so the first model that needs an object of it
 compiles it and the others copy it, which saves about 30 s of CPU time per
-model. The 18 models of the current list took 2,498 s of CPU time to build
-in the run above. The tme_bi testbench is the slowest, because Verilator
-inlines the testbench's functions into its one timed process, which becomes
-144,000 lines long.
+model. The tme_bi testbench is the slowest, because Verilator inlines the
+testbench's functions into its one timed process, which becomes 144,000
+lines long.
 
 A busy test runs about as fast in Verilator as in the simulator, but an idle
 cycle costs far more, because Verilator evaluates the whole model on every
