@@ -312,9 +312,10 @@ synth-small``, ``make synth-large``, ``make synth-tile``). Note that a path
 whose RTL does not change can move by up to about 60 ps between two
 syntheses of a changed block.
 
-The SATD block of each refinement slot registers the 4-point transforms of the rows apart from those of the columns, because
-the residual, its clip and all four butterfly levels of a 4x4 transform did
-not fit in one cycle behind the interpolator's output in the large build.
+The SATD block of each refinement slot registers the 4-point transforms of
+the rows apart from those of the columns, because the residual, its clip and
+all four butterfly levels of a 4x4 transform do not fit in one cycle behind
+the interpolator's output in the large build.
 ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M cells), and its
 eight interpolators make up about half of it. Because of its peak memory, the
 large run must have no other large job beside it, and neither must the tile
@@ -324,9 +325,8 @@ tme_tile2 holds two engines of the tile build, so a synthesis of the whole
 would need about twice the memory of the large build's run (9.2 GB), which a
 machine shared with layouts cannot spare. We synthesize it with both engines
 as black boxes (``make synth-tile2``), which builds only the block's own
-logic: the APB
-address decode, the register that remembers the addressed engine, the
-response multiplexer and the OR of the two interrupts. The AXI and record
+logic: the APB address decode, the register that remembers the addressed
+engine, the response multiplexer and the OR of the two interrupts. The AXI and record
 ports pass straight through. Synthesis has no timing of an engine at its
 pins, so the paths through the block into and out of an engine are not timed
 as a whole. Only PSEL passes through logic of the block on its way into an
@@ -475,12 +475,12 @@ in the SDC:
 
 One input of tme_regs has logic of tme_top in front of it that no port
 budget counts. tme_top works out ``job_ended_i`` from the B handshake and
-TREADY at the block's ports through two glue cells (about 100 ps), while the
-SDC gives those ports the SoC's half of the period and the input of
-tme_regs the other half. The whole-block synthesis times the path as it
-stands, and its worst path through ``job_ended_i``, from BVALID into the
-interrupt register of tme_regs, has +720.8 ps to spare (``make
-synth-small``), which covers the two cells.
+TREADY at the block's ports through two glue cells (about 100 ps). The SoC
+takes half the period before those ports, and the layout of tme_regs gives
+``job_ended_i`` the other half, so neither budget holds the two cells. The
+whole-block synthesis times the path as it stands. Its worst path through
+``job_ended_i``, from BVALID into the interrupt register of tme_regs, has
++720.8 ps to spare (``make synth-small``), which covers them.
 
 The minimum input delay of a unit counts a fast clock-to-Q (32 ps) from the
 earliest clock arrival at any register clock pin of the unit, flops and RAM
