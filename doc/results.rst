@@ -326,14 +326,14 @@ would need about twice the memory of the large build's run (9.2 GB), which a
 machine shared with layouts cannot spare. We synthesize it with both engines
 as black boxes (``make synth-tile2``), which builds only the block's own
 logic: the APB address decode, the register that remembers the addressed
-engine, the response multiplexer and the OR of the two interrupts. The AXI and record
-ports pass straight through. Synthesis has no timing of an engine at its
-pins, so the paths through the block into and out of an engine are not timed
-as a whole. Only PSEL passes through logic of the block on its way into an
-engine (two gates of the decode), and only the response and the interrupt on
-their way out. A timing of the block with the tile build's netlist in both
-engines did not finish on a shared machine (17.0 GB after six minutes), so
-the block has no timing as a whole.
+engine, the response multiplexer and the OR of the two interrupts. The AXI and
+record ports pass straight through. Synthesis has no timing of an engine at
+its pins, so the paths through the block into and out of an engine are not
+timed as a whole. Only PSEL passes through logic of the block on its way into
+an engine (two gates of the decode), and only the response and the interrupt
+on their way out. A timing of the block with the tile build's netlist in both
+engines did not finish on a shared machine (17.0 GB after six minutes), so the
+block has no timing as a whole.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
@@ -925,8 +925,8 @@ the west edge, which the patch RAM blocks' own pins face, and the patch RAM
 block keeps its pins off its bottom edge, so that the gap above a RAM in the
 column serves that RAM's top pins alone. In a column pair the unmirrored
 column is moved by 8 nm, so that its pins lie between M5 tracks as the
-mirrored column's pins do. A pin on a track gets a via whose M4 pad comes too close to the macro's
-own M4 blockage 76 nm away.
+mirrored column's pins do. A pin on a track gets a via whose M4 pad comes
+too close to the macro's own M4 blockage 76 nm away.
 
 Notes by unit
 ~~~~~~~~~~~~~
@@ -1272,9 +1272,10 @@ Mutants
 
 ``make mutants`` applies the 46 rows of the mutant table (Mutants, in
 ``dv/mutants/``), drawn with ``shuf`` across every unit and half of them in
-control logic, each to a copy of the RTL. 43 are killed by their test, one
-is proved equivalent and two are waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
-every unit, so ``make mutants MUTANTS=ci`` in CI runs every row.
+control logic, each to a copy of the RTL. 43 are killed by their test, one is
+proved equivalent and two are waived with their reasons in the table.
+``dv/mutants/ci_units.txt`` names every unit, so ``make mutants MUTANTS=ci``
+in CI runs every row.
 
 Eight of the rows (M42 to M49) cover the tile split, six from the lines it
 added to the units and two from tme_tile2, and all eight are killed by the
@@ -1331,14 +1332,14 @@ A coverage build spends most of its time in the C++ compiler, on a few
 functions of 50,000 to 61,000 lines. We split them at 2,000 statements and
 compile the hot code at -O1, which builds the refinement unit's model in 126 s
 instead of 198 s at Verilator's default (``make coverage``), with a test as
-fast and the same coverage file. Every C++ file of a model loads its precompiled header, which
-is 130 MB in the large build and takes about a second to load, so the models
-are written in files of 60,000 statements. Verilator's run-time library is
-the same for every model, so the first model that needs an object of it
-compiles it and the others copy it, which saves about 30 s of CPU time per
-model. The tme_bi testbench is the slowest, because Verilator inlines the
-testbench's functions into its one timed process, which becomes 144,000
-lines long.
+fast and the same coverage file. Every C++ file of a model loads its
+precompiled header, which is 130 MB in the large build and takes about a
+second to load, so the models are written in files of 60,000 statements.
+Verilator's run-time library is the same for every model, so the first model
+that needs an object of it compiles it and the others copy it, which saves
+about 30 s of CPU time per model. The tme_bi testbench is the slowest, because
+Verilator inlines the testbench's functions into its one timed process, which
+becomes 144,000 lines long.
 
 A busy test runs about as fast in Verilator as in the simulator, but an idle
 cycle costs far more, because Verilator evaluates the whole model on every
