@@ -1125,64 +1125,59 @@ that is not hit fails the run.
      - Large
      - Target
    * - RTL lines
-     - 98.7% (4,354 of 4,411)
-     - 99.4% (4,717 of 4,746)
+     - 98.7% (4,365 of 4,422)
+     - 99.4% (4,728 of 4,757)
      - 90%
    * - RTL branch points
-     - 96.9% (9,060 of 9,354)
-     - 98.1% (11,348 of 11,563)
+     - 96.9% (9,069 of 9,356)
+     - 98.2% (11,358 of 11,565)
      - 90%
    * - Cover points hit
      - 28 of 28
      - 37 of 37
      - all
 
-The figures are those of this revision's ``make coverage`` run in
-``.ci/run``, of the current list of 47 tests and the seven tests added since
-the list was chosen. ``dv/coverage_redundant.py`` chose the list from the
-coverage files of a run of the previous list of 162 tests on the RTL before
-this revision's changes, and a ``make coverage`` run of the list on that RTL
-gave the same lines and cover points as the full list. The report counts a
-branch point once per instance, so the unit models that left the list took
-their instances' branch points out of the totals. The script counts a point
-as hit wherever any model hits it, so three points of ``tme_win_strips`` that
-the small build reached only in tests that left the list (line 182 and the
-lines at 204 and 205) are now hit in the large build alone. The lines of tme_tile2
-itself are counted in the small build from the block's unit testbench, which
-places it over two stub engines (``tile2_unit_2``), and that test hits all 19
-lines and all 4 branch points of tme_tile2. On the other lines that the tile
-split changed, the branch points missed are the clamps of ``tme_hv_addr``
-(lines 51, 52, 61 and 62, in both builds), one branch of ``tme_win_strips``
-in the small build (line 200), and the slot check of ``tme_win_ring``, which
-only simulation runs. The clamp of a refinement patch at column 8191
-(``tme_fme_load``) is now reached by ``top_tile_right_edge`` in both builds.
+The list of this revision holds 64 of the 260 lines of ``dv/tests.list``, in
+18 of its 43 models, and all 64 pass. The report counts a branch point once
+per instance, so the totals hold only the instances of the models in the
+list. The lines of tme_tile2 itself are counted in the small build from the
+block's unit testbench, which places it over two stub engines
+(``tile2_unit_2``), and that test hits all 19 lines and all 4 branch points
+of tme_tile2.
 
-The list leaves out some tests of ``dv/tests.list``, each with its reason in
-``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
+On the lines that the tile split changed, the branch points missed are the
+clamps of ``tme_hv_addr`` (lines 51, 52, 61 and 62, in both builds), one
+branch of ``tme_win_strips`` in the small build (line 200) and the slot check
+of ``tme_win_ring``, which only simulation runs. Three more points of
+``tme_win_strips`` (line 182 and the lines at 204 and 205) are hit in the
+large build alone, because the small-build tests that reach them are not in
+the list. The clamp of a refinement patch at column 8191 (``tme_fme_load``)
+is reached by ``top_tile_right_edge`` in both builds.
+
+The list leaves out the other tests of ``dv/tests.list``, each with its
+reason in ``dv/coverage.sh``. They still run in ``make test``. The
+integer-only accuracy runs and the CTU period runs are listed known issues,
 which write no coverage data, and the refinement accuracy runs would draw
 other pictures in Verilator from the same seed. The other tests left out,
-among them 14 unit models and the throughput and read latency runs, hit no
-RTL line, branch point or cover point that the rest of the list misses. They
-still run in ``make test``.
+among them the throughput and read latency runs, hit no RTL line, branch
+point or cover point that the rest of the list misses.
 
-``dv/coverage_redundant.py`` takes a finished coverage run and gives, for each
-model, the CPU time of its build and its tests and the RTL lines, branch
-points and cover points that no other model hits. A point is named by its
-place in the source, whatever instance hit it, so a statement of tme_hv that
-both a unit test and a top-level test reach is one point. The script then
-leaves out whole models, the costliest first, and then single tests of the
-models kept, the longest first, as long as the rest still hit every point that
-the run hit. A single test must also leave every branch point of its model's
-instances hit, so that the report loses no hit of a model that stays. On the
-run of the full list (see CI run time) this rule cost 172 s of CPU time
-against a choice by source place alone, which had lowered the large build's
-branch figure to 97.7%. Last, the script runs the report on the tests that
+``dv/coverage_redundant.py`` chooses the list from a finished coverage run of
+the full list. For each model it gives the CPU time of its build and its
+tests and the RTL lines, branch points and cover points that no other model
+hits. A point is named by its place in the source, whatever instance hit it,
+so a statement of tme_hv that both a unit test and a top-level test reach is
+one point. The script then leaves out whole models, the costliest first, and
+then single tests of the models kept, the longest first, as long as the rest
+still hit every point that the run hit. A single test must also leave every
+branch point of its model's instances hit, so that the report loses no hit
+of a model that stays. Last, the script runs the report on the tests that
 remain, from the run's own coverage files, which gives the figures that the
 shorter list will have.
+
 Because the choice is made on one run, a change of the RTL can leave a new
-point to a test that is out of the list, so after such a change the tests
-left out for adding nothing should be run again and the script run on the
-result.
+point to a test that is out of the list. After such a change the tests left
+out for adding nothing should be run again and the script run on the result.
 
 Proofs
 ------
