@@ -299,51 +299,41 @@ Synthesis's own estimate of the layout, with the clock tree and the buffers
 that repair will add, meets the clock with 393 ps to spare in the small
 build, 274 ps in the large one and 202 ps in the tile build.
 
-The tile build used to miss the clock before repair at three endpoints, with a
-total of -80.5 ps. Two were bits of one interpolator's vertical pass
-(-40.2 ps and -24.1 ps), and the third was the reservation count of tme_rd
-behind ARREADY (``axi_rsp_i[264]`` to ``reserved_q[6]``, -16.1 ps). The large
-build, whose tme_fme and tme_rd are the same RTL with the same configuration,
-met the same paths with only +1.8 ps to spare, so the three misses were the
-spread between two syntheses of the same logic.
+All three builds meet the clock before repair, with no negative slack
+anywhere. Two structures keep the large and tile builds there. The
+interpolator's vertical pass registers four sums of two taps and adds them in
+the next stage, and every output row takes its own kept copy of the vertical
+phase. tme_rd's reservation count takes ARREADY through its own kept copy of
+the AR valid rather than from the grant, which drives every AR register, and
+a burst returns its credit a cycle after its last beat, so the R channel
+does not reach the count. The count has +670.4 ps in the small build,
++666.3 ps in the large build and +695.8 ps in the tile build (``make
+synth-small``, ``make synth-large``, ``make synth-tile``). Note that a path
+whose RTL does not change can move by up to about 60 ps between two
+syntheses of a changed block.
 
-The vertical pass now registers four sums of two taps instead of two of four
-and adds them in the next stage, so its latency is unchanged, and every
-output row takes its own kept copy of the vertical phase. Synthesis had
-built tme_rd's count from the grant, which drives every AR register, so
-ARREADY reached it through two nets of about 50 loads each and an adder. The
-count now takes ARREADY through its own kept copy of the AR valid, and a
-burst returns its credit a cycle after its last beat, so the R channel no
-longer reaches the count either. In this revision's runs the count has
-+670.4 ps in the small build, +666.3 ps in the large build and +695.8 ps in
-the tile build. All three builds meet the clock before repair, with no
-negative slack anywhere. The worst endpoints lie in the APB read data of
-tme_regs (small), the refinement table's write data (large) and the SATD
-accumulators of the refinement tracker (tile). Between two runs, paths whose
-RTL did not change moved by up to about 60 ps.
-
-The SATD block of each refinement slot registers
-the 4-point transforms of the rows apart from those of the columns, because
-the residual, its clip and all four butterfly levels of a 4x4 transform did
-not fit in one cycle behind the interpolator's output in the large build.
+The SATD block of each refinement slot registers the 4-point transforms of
+the rows apart from those of the columns, because the residual, its clip and
+all four butterfly levels of a 4x4 transform do not fit in one cycle behind
+the interpolator's output in the large build.
 ``tme_fme`` is the bulk of the large build (2.0 M of 3.3 M cells), and its
 eight interpolators make up about half of it. Because of its peak memory, the
 large run must have no other large job beside it, and neither must the tile
 build's run.
 
 tme_tile2 holds two engines of the tile build, so a synthesis of the whole
-would need about twice the memory of the large build's run (9.2 GB), which
-a machine shared with layouts cannot spare. We synthesize it with both engines as black boxes
-(``make synth-tile2``), which builds only the block's own logic: the APB
-address decode, the register that remembers the addressed engine, the
-response multiplexer and the OR of the two interrupts. The AXI and record
-ports pass straight through. Synthesis has no timing of an engine at its
-pins, so the paths through the block into and out of an engine are not timed
-as a whole. Only PSEL passes through logic of the block on its way into an
-engine (two gates of the decode), and only the response and the interrupt on
-their way out. A timing of the block with the tile build's netlist in both
-engines held 17.0 GB after six minutes, still reading the netlists, and was
-stopped, so it has no figures.
+would need about twice the memory of the large build's run (9.2 GB), which a
+machine shared with layouts cannot spare. We synthesize it with both engines
+as black boxes (``make synth-tile2``), which builds only the block's own
+logic: the APB address decode, the register that remembers the addressed
+engine, the response multiplexer and the OR of the two interrupts. The AXI and
+record ports pass straight through. Synthesis has no timing of an engine at
+its pins, so the paths through the block into and out of an engine are not
+timed as a whole. Only PSEL passes through logic of the block on its way into
+an engine (two gates of the decode), and only the response and the interrupt
+on their way out. A timing of the block with the tile build's netlist in both
+engines did not finish on a shared machine (17.0 GB after six minutes), so the
+block has no timing as a whole.
 
 In ``tme_fme`` each refinement patch RAM is cut by macro columns into pieces
 of at most seven macros, and every piece has its own registers for the read
@@ -361,12 +351,11 @@ of tme_fme are synthesized with ``DESIGN_NAME`` set to their own names, which
 selects the split of the patch read (see Port budgets below).
 
 A slot synthesized alone is built down to the aim of 85% of the period, with
-ripple adders in the interpolator, so its slack near +290 ps shows that aim
-rather than the depth of the logic. The interpolator's vertical pass gave
-+287.5 ps with two four-tap halves and +353.7 ps with four two-tap quarters in
-the large configuration, and +316.3 ps and +291.0 ps in the small one. The
-large slot's SATD row register went from +430.6 ps to +288.5 ps between the
-same two runs with its RTL unchanged.
+ripple adders in the interpolator, so its slack near +300 ps shows that aim
+rather than the depth of the logic. tme_win of the large build misses the
+clock alone, by 32.1 ps from the state of a lane's strip fetch into its
+address register, a path that meets the clock in the whole-block run of
+``make synth-large``.
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -377,7 +366,7 @@ same two runs with its RTL unchanged.
      - Measured by
    * - tme_win
      - (not run alone)
-     - +4.7
+     - -32.1 (396,371 cells)
      - ``make synth-large SYNTH_TOP=tme_win``
    * - tme_fme around its hardened blocks, which stay black boxes
        (``DESIGN_NAME=tme_fme`` selects its port budgets)
@@ -397,8 +386,8 @@ same two runs with its RTL unchanged.
      - (not a block)
      - ``make synth-small SYNTH_TOP=tme_fme_satd``
    * - tme_fme_slot, one refinement slot, at the SATD row register
-     - +421.5 (the slot's worst, +291.0, is in the interpolator)
-     - +288.5 (the slot's worst)
+     - +293.2 (184,342 cells)
+     - +317.4 (206,450 cells)
      - ``make synth-small SYNTH_TOP=tme_fme_slot``, and the same for large
    * - tme_mvp, with the stages of synthesis kept
      - +133.9 (76,480 cells)
@@ -410,12 +399,12 @@ same two runs with its RTL unchanged.
      - ``DESIGN_NAME=tme_bi make synth-large SYNTH_TOP=tme_bi``, with the
        large configuration
    * - tme_seq
-     - +269.8
-     - +271.4
+     - +294.5 (3,789 cells)
+     - +297.5 (3,853 cells)
      - ``make synth-small SYNTH_TOP=tme_seq``, and the same for large
    * - tme_out
-     - +308.2
-     - +347.3
+     - +257.1 (9,715 cells)
+     - +214.3 (12,805 cells)
      - ``make synth-small SYNTH_TOP=tme_out``, and the same for large
 
 Layout
@@ -440,10 +429,10 @@ the design name selects its port budgets, and laid out with ``BUILD=large``::
    make pnr UNIT=tme_bi BUILD=large
 
 tme_mvp is synthesized alone in the same way, with the inner stages of
-synthesis kept for the equivalence checker, which takes them as hints
-(``tools/README.rst`` gives the commands). Synthesis merges, removes or fixes
+synthesis kept for the equivalence checker, which takes them as hints (Team
+tools, Equivalence, gives the commands). Synthesis merges, removes or fixes
 about 520 of its registers (constant low bits of the costs, sign bits, bits
-that nothing reads), and without the hints the checker found no relation
+that nothing reads), and without the hints the checker finds no relation
 between the registers of the routed netlist and the RTL within 7,200 s. The
 stages of the whole block cannot serve a unit's check.
 
@@ -484,6 +473,15 @@ in the SDC:
        through its own clock tree (320 ps at WC). The first four taps of the
        horizontal pass missed half the period by 90 ps in synthesis.
 
+One input of tme_regs has logic of tme_top in front of it that no port
+budget counts. tme_top works out ``job_ended_i`` from the B handshake and
+TREADY at the block's ports through two glue cells (about 100 ps). The SoC
+takes half the period before those ports, and the layout of tme_regs gives
+``job_ended_i`` the other half, so neither budget holds the two cells. The
+whole-block synthesis times the path as it stands. Its worst path through
+``job_ended_i``, from BVALID into the interrupt register of tme_regs, has
++720.8 ps to spare (``make synth-small``), which covers them.
+
 The minimum input delay of a unit counts a fast clock-to-Q (32 ps) from the
 earliest clock arrival at any register clock pin of the unit, flops and RAM
 macros alike, at each corner. In the whole block the neighbour that drives the
@@ -510,17 +508,17 @@ every step and synthesis does not know.
 Unit layouts
 ~~~~~~~~~~~~
 
-Every layout in the table was made with the current SDC, in which ``rst_ni``
-is timed and the min input delay counts from the earliest register clock. All
-units were laid out and proved again for it. tme_regs and tme_out were cut
-from the ``make synth-small`` run of this revision (+122.6 ps), which holds
-their mended RTL. The other units of the small build were cut from the run
-before it (+136.9 ps), whose RTL of these units is the same. The merge between
-the two changed only the drain bounds of the package configurations, which no
-unit reads, and ``make equiv`` proved every routed netlist equal to the RTL
-after the merge. tme_mvp and the blocks of tme_fme were cut from their own
-syntheses (Units synthesized alone), and tme_bi from its own run of ``make
-synth-large SYNTH_TOP=tme_bi`` (146,028 cells, +358.1 ps).
+Every layout in the table was made with this revision's SDC, in which
+``rst_ni`` is timed and the min input delay counts from the earliest register
+clock. tme_regs and tme_out were cut from this revision's ``make
+synth-small`` run (+122.6 ps). The other units of the small build were cut
+from an earlier ``make synth-small`` run (+136.9 ps), whose RTL differs from
+this revision's only in tme_regs, tme_out, tme_top and the drain bounds of
+the package configurations, which no unit reads. ``make equiv`` proved every
+routed netlist equal to this revision's RTL. tme_mvp and the blocks of
+tme_fme were cut from their own syntheses (Units synthesized alone), and
+tme_bi from ``make synth-large SYNTH_TOP=tme_bi`` (146,028 cells,
++358.1 ps).
 
 The slacks are those of the final timing on the extracted wires (``make pnr``
 and its ``summary.txt``), with the min input delay anchored at the earliest
@@ -643,10 +641,9 @@ pins of the flops.
      - no final timing
      - not proved (see below)
 
-All units but tme_bi are of the small build. Every unit meets every limit but
-tme_fme (see tme_fme and its hardened blocks) and tme_win, which misses hold
-at BC by 10.8 ps from ``rd_beat_i[95]`` into
-``beat_q[95]`` (see Notes by unit). Removal is the tightest of the reset
+All units but tme_bi are of the small build. Every unit meets every limit
+except tme_fme (see tme_fme and its hardened blocks) and tme_win, which
+misses hold at BC (see Notes by unit). Removal is the tightest of the reset
 checks, with 15.4 ps to 97.0 ps at BC, because ``rst_ni`` may change 32 ps
 after the earliest register clock like any other input, and hold repair pads
 the reset tree as it pads any input path. Recovery leaves at least 538 ps at
@@ -654,10 +651,10 @@ WC.
 
 The earliest register clock is often a RAM macro's clock pin (tme_mvp,
 tme_win), because the tree takes the macros' own insertion delay into account.
-In seven of the twelve layouts the final timing found another pin earliest
-than the hold repair after the clock tree had used, and the pin of the repair
-reached its clock up to 3.5 ps later (tme_mvp at WC). Where that left a path
-short of hold, the unit's hold margin now covers it (tme_mvp).
+In seven of the twelve layouts with a final timing, the earliest pin on the
+extracted wires is not the one that the hold repair after the clock tree
+used, and the repair's pin reaches its clock up to 3.5 ps later (tme_mvp at
+WC). The hold margins of the units cover that shift.
 
 tme_fme and its hardened blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -926,32 +923,45 @@ below when they abut. tme_win and tme_mvp put their pins on the top and bottom
 edges only, because the macros cover the sides. tme_fme keeps its pins off
 the west edge, which the patch RAM blocks' own pins face, and the patch RAM
 block keeps its pins off its bottom edge, so that the gap above a RAM in the
-column serves that RAM's top pins alone. In a column pair the unmirrored column is moved
-by 8 nm, so that its pins lie between M5 tracks as the mirrored column's pins
-do. A pin on a track gets a via whose M4 pad comes too close to the macro's
-own M4 blockage 76 nm away.
-
-For tme_win a squarer die (229.0 um x 395.3 um) with the ring RAMs in four
-columns shortens the clock tree by only about 40 ps, because most of its delay
-is in its eleven levels of buffers rather than in its wire. It leaves less
-setup slack on a read request port and 150 maximum-slew violations, so the two
-columns stay.
+column serves that RAM's top pins alone. In a column pair the unmirrored
+column is moved by 8 nm, so that its pins lie between M5 tracks as the
+mirrored column's pins do. A pin on a track gets a via whose M4 pad comes
+too close to the macro's own M4 blockage 76 nm away.
 
 Notes by unit
 ~~~~~~~~~~~~~
 
-tme_bi aims its hold repair 10 ps past zero before routing, tme_mvp 15 ps,
-tme_hv and tme_win 20 ps and tme_fme 30 ps (``HOLD_SLACK_MARGIN``), because
-their routed wires took some hold slack from short paths that met hold before
-routing. In tme_bi this is ``block_i`` into the first block's sum registers,
-which missed hold at BC by 2.1 ps with no margin. In tme_mvp the final timing
-also found a RAM clock 0.8 ps earlier at BC than the reference of the repair,
-which left ``line_i`` short of hold into the line buffer RAM by 0.3 ps with
-10 ps. In tme_win they are inputs from ``rd_beat_i``. In tme_hv they are the
-write data of the V ring RAMs, whose clock arrives about 40 ps after that of
-the flops that drive them. The hold repair after the clock tree
-(``syn/repair_hold.tcl``) takes the same margin, because the flow's own hold
-repair after it has no buffers left to spend.
+Hold repair aims past zero in five units (``HOLD_SLACK_MARGIN``), because
+their routed wires take some hold slack from short paths that met hold
+before routing:
+
+.. list-table:: Hold margins (``syn/config.mk``)
+   :header-rows: 1
+
+   * - Unit
+     - Margin
+     - Paths that need it
+   * - tme_bi
+     - 10 ps
+     - ``block_i`` into the first block's sum registers
+   * - tme_mvp
+     - 15 ps
+     - Short paths between the trackers' registers, and ``line_i`` into the
+       line buffer RAM
+   * - tme_hv
+     - 20 ps
+     - Write data of the V ring RAMs, whose clock arrives about 40 ps after
+       that of the flops that drive them
+   * - tme_win
+     - 20 ps
+     - Inputs from ``rd_beat_i``
+   * - tme_fme
+     - 30 ps
+     - The loader's patch registers
+
+The hold repair after the clock tree (``syn/repair_hold.tcl``) takes the same
+margin, because the flow's own hold repair after it has no buffers left to
+spend.
 
 .. list-table:: Hold buffers and run times (``make pnr``, ``make equiv``)
    :header-rows: 1
@@ -959,69 +969,59 @@ repair after it has no buffers left to spend.
    * - Unit
      - Hold buffers: flow after the clock tree + ``syn/repair_hold.tcl`` + global route
      - Layout time, peak memory
-     - Equivalence check
+     - Equivalence check, peak memory
    * - tme_regs
      - 5,600 + 2,833 + 333
      - 57 s, 0.7 GB
-     - proved in 5 s, 0.3 GB
+     - 0.3 GB
    * - tme_rd
      - 5,542 + 4,383 + 251
      - 62 s, 0.6 GB
-     - proved in 45 s, 0.3 GB
+     - 0.3 GB
    * - tme_bi (large build)
      - 34,852 + 66,771 + 2,953
      - 4.1 minutes, 3.0 GB
-     - proved in 271 s (273 s of CPU time), 2.6 GB, with the stages of its
-       own synthesis
+     - 2.6 GB (273 s of CPU time), with the stages of its own synthesis
    * - tme_hv
      - 27,368 + 8,546 + 3,310
      - 4.8 minutes, 3.1 GB
-     - proved in 32 s, 0.7 GB
+     - 0.7 GB
    * - tme_win
      - 13,058 + 4,867 + 752
      - 3.5 minutes, 2.1 GB
-     - proved in 18 s, 0.4 GB
+     - 0.4 GB
    * - tme_mvp
      - 17,387 + 18,479 + 1,930
      - 3.0 minutes, 1.7 GB
-     - proved in 72 s, 1.9 GB, with the stages of its own synthesis
+     - 1.9 GB, with the stages of its own synthesis
    * - tme_fme_interp
      - 5,461 + 1,929 + 679
-     - 10.4 minutes, 2.6 GB
-     - proved in 372 s (360 s of CPU time), 3.3 GB, with the stages of its own
-       synthesis
+     - (see tme_fme and its hardened blocks)
+     - 3.3 GB (360 s of CPU time), with the stages of its own synthesis
    * - tme_fme_satd
      - 805 + 0 + 389
-     - 101 s, 0.7 GB
-     - proved in 35 s, 0.6 GB, with the stages of its own synthesis
+     - (see tme_fme and its hardened blocks)
+     - 0.6 GB, with the stages of its own synthesis
 
 Every layout ran with ``PNR_JOBS=3``, two at a time, on a machine shared with
 other work. The layout summary gives the larger of the first two hold buffer
-figures as the hold buffers after the clock tree. With the min input delay
-held from the earliest register clock, the repair of ``syn/repair_hold.tcl``
-pads far more input paths than before, most of all in tme_bi.
+figures as the hold buffers after the clock tree. The repair of
+``syn/repair_hold.tcl`` pads the input paths, whose min delay is held from
+the earliest register clock, and spends the most buffers in tme_bi.
 
-Most hold buffers of tme_mvp are needed at BC only. In a sample of 306
-buffered paths traced after the clock tree, the same paths had 70 ps to 145 ps
-to spare at WC and 10 ps to 30 ps at BC. 85% sit on the loop from a register's
-output back to its own input through its enable multiplexer, nearly all in
-the trackers (``u_track``). Such a loop has no skew, but its hold check still
-adds the clock uncertainty of 50 ps to the library's hold time, about 63 ps in
-all at BC, while the clock-to-Q and the multiplexer give about 50 ps. 12% sit
-on paths from input ports, mostly ``pu_sad_i`` into the held SAD registers.
-
-The clock tree of tme_win's tall die reached the source RAMs 174 ps and the far
-ring flops 556 ps after the edge at WC. With the inputs held from the RAMs,
-hold repair put up to 30 buffers on a path from ``job_i`` and missed setup by
-108.1 ps, so the tree of tme_win is built with a skew limit of 150 ps
-(``CTS_ARGS`` in ``syn/config.mk``). It now reaches its registers 313 ps to
-483 ps after the edge at WC and 199 ps to 302 ps at BC. The worst setup path
-at WC runs from a ring RAM to the refinement window data
+tme_win's die is tall, and without a limit its clock tree reached the source
+RAMs 174 ps and the far ring flops 556 ps after the edge at WC. Hold repair of
+the inputs, held from the RAMs, then put up to 30 buffers on a path from
+``job_i`` and missed setup by 108.1 ps, so the tree of tme_win is built with a
+skew limit of 150 ps (``CTS_ARGS`` in ``syn/config.mk``). It reaches the
+registers 313 ps to 483 ps after the edge at WC and 199 ps to 302 ps at BC.
+The worst setup path at WC runs from a ring RAM to the refinement window data
 (``fme_ref_data_o``), with 103.9 ps to spare under the 80/20 split of the
-window data. The routed wires left three input paths short of hold at BC,
-the worst by 10.8 ps from ``rd_beat_i[95]`` into ``beat_q[95]``, after the
-repair had aimed 20 ps past zero. This miss stands (``make pnr UNIT=tme_win
-BUILD=small``) and is listed in ``dv/known_issues.txt``.
+window data. The routed wires leave three input paths short of hold at BC,
+although the repair aims 20 ps past zero: by 10.8 ps from ``rd_beat_i[95]``
+into ``beat_q[95]``, by 3.7 ps from ``rd_beat_i[121]`` and by 0.9 ps from
+``fme_src_x_i[2]`` (``make pnr UNIT=tme_win BUILD=small``). The miss is
+listed as ``layout_tme_win_hold`` in ``dv/known_issues.txt``.
 
 Gate-level tests
 ----------------
@@ -1125,64 +1125,59 @@ that is not hit fails the run.
      - Large
      - Target
    * - RTL lines
-     - 98.7% (4,354 of 4,411)
-     - 99.4% (4,717 of 4,746)
+     - 98.7% (4,365 of 4,422)
+     - 99.4% (4,728 of 4,757)
      - 90%
    * - RTL branch points
-     - 96.9% (9,060 of 9,354)
-     - 98.1% (11,348 of 11,563)
+     - 96.9% (9,069 of 9,356)
+     - 98.2% (11,358 of 11,565)
      - 90%
    * - Cover points hit
      - 28 of 28
      - 37 of 37
      - all
 
-The figures are those of this revision's ``make coverage`` run in
-``.ci/run``, of the current list of 47 tests and the seven tests added since
-the list was chosen. ``dv/coverage_redundant.py`` chose the list from the
-coverage files of a run of the previous list of 162 tests on the RTL before
-this revision's changes, and a ``make coverage`` run of the list on that RTL
-gave the same lines and cover points as the full list. The report counts a
-branch point once per instance, so the unit models that left the list took
-their instances' branch points out of the totals. The script counts a point
-as hit wherever any model hits it, so three points of ``tme_win_strips`` that
-the small build reached only in tests that left the list (line 182 and the
-lines at 204 and 205) are now hit in the large build alone. The lines of tme_tile2
-itself are counted in the small build from the block's unit testbench, which
-places it over two stub engines (``tile2_unit_2``), and that test hits all 19
-lines and all 4 branch points of tme_tile2. On the other lines that the tile
-split changed, the branch points missed are the clamps of ``tme_hv_addr``
-(lines 51, 52, 61 and 62, in both builds), one branch of ``tme_win_strips``
-in the small build (line 200), and the slot check of ``tme_win_ring``, which
-only simulation runs. The clamp of a refinement patch at column 8191
-(``tme_fme_load``) is now reached by ``top_tile_right_edge`` in both builds.
+The list of this revision holds 64 of the 260 lines of ``dv/tests.list``, in
+18 of its 43 models, and all 64 pass. The report counts a branch point once
+per instance, so the totals hold only the instances of the models in the
+list. The lines of tme_tile2 itself are counted in the small build from the
+block's unit testbench, which places it over two stub engines
+(``tile2_unit_2``), and that test hits all 19 lines and all 4 branch points
+of tme_tile2.
 
-The list leaves out some tests of ``dv/tests.list``, each with its reason in
-``dv/coverage.sh``. The integer-only accuracy runs are listed known issues,
+On the lines that the tile split changed, the branch points missed are the
+clamps of ``tme_hv_addr`` (lines 51, 52, 61 and 62, in both builds), one
+branch of ``tme_win_strips`` in the small build (line 200) and the slot check
+of ``tme_win_ring``, which only simulation runs. Three more points of
+``tme_win_strips`` (line 182 and the lines at 204 and 205) are hit in the
+large build alone, because the small-build tests that reach them are not in
+the list. The clamp of a refinement patch at column 8191 (``tme_fme_load``)
+is reached by ``top_tile_right_edge`` in both builds.
+
+The list leaves out the other tests of ``dv/tests.list``, each with its
+reason in ``dv/coverage.sh``. They still run in ``make test``. The
+integer-only accuracy runs and the CTU period runs are listed known issues,
 which write no coverage data, and the refinement accuracy runs would draw
 other pictures in Verilator from the same seed. The other tests left out,
-among them 14 unit models and the throughput and read latency runs, hit no
-RTL line, branch point or cover point that the rest of the list misses. They
-still run in ``make test``.
+among them the throughput and read latency runs, hit no RTL line, branch
+point or cover point that the rest of the list misses.
 
-``dv/coverage_redundant.py`` takes a finished coverage run and gives, for each
-model, the CPU time of its build and its tests and the RTL lines, branch
-points and cover points that no other model hits. A point is named by its
-place in the source, whatever instance hit it, so a statement of tme_hv that
-both a unit test and a top-level test reach is one point. The script then
-leaves out whole models, the costliest first, and then single tests of the
-models kept, the longest first, as long as the rest still hit every point that
-the run hit. A single test must also leave every branch point of its model's
-instances hit, so that the report loses no hit of a model that stays. On the
-run of the full list (see CI run time) this rule cost 172 s of CPU time
-against a choice by source place alone, which had lowered the large build's
-branch figure to 97.7%. Last, the script runs the report on the tests that
+``dv/coverage_redundant.py`` chooses the list from a finished coverage run of
+the full list. For each model it gives the CPU time of its build and its
+tests and the RTL lines, branch points and cover points that no other model
+hits. A point is named by its place in the source, whatever instance hit it,
+so a statement of tme_hv that both a unit test and a top-level test reach is
+one point. The script then leaves out whole models, the costliest first, and
+then single tests of the models kept, the longest first, as long as the rest
+still hit every point that the run hit. A single test must also leave every
+branch point of its model's instances hit, so that the report loses no hit
+of a model that stays. Last, the script runs the report on the tests that
 remain, from the run's own coverage files, which gives the figures that the
 shorter list will have.
+
 Because the choice is made on one run, a change of the RTL can leave a new
-point to a test that is out of the list, so after such a change the tests
-left out for adding nothing should be run again and the script run on the
-result.
+point to a test that is out of the list. After such a change the tests left
+out for adding nothing should be run again and the script run on the result.
 
 Proofs
 ------
@@ -1270,31 +1265,26 @@ bound.
 Mutants
 -------
 
-``make mutants`` applies the 46 rows of ``dv/mutants/table.rst``, drawn with
-``shuf`` across every unit and half of them in control logic, each to a copy
-of the RTL. 43 are killed by their test, one is proved equivalent and two are
-waived with their reasons in the table. ``dv/mutants/ci_units.txt`` names
-every unit, so ``make mutants MUTANTS=ci`` in CI runs every row.
+``make mutants`` applies the 46 rows of the mutant table (Mutants, in
+``dv/mutants/``), drawn with ``shuf`` across every unit and half of them in
+control logic, each to a copy of the RTL. 43 are killed by their test, one is
+proved equivalent and two are waived with their reasons in the table.
+``dv/mutants/ci_units.txt`` names every unit, so ``make mutants MUTANTS=ci``
+in CI runs every row.
 
-Eight of the rows (M42 to M49) were drawn for the tile split, six from the lines
-it added to the units and two from tme_tile2, and all eight are killed. Their
-tests are the units' tile tests and ``tile2_apb``. M43's line turned out to
-belong to a check of tme_hv rather than to the design, so its kill comes from
-that check's own assertion (the table gives the details).
+Eight of the rows (M42 to M49) cover the tile split, six from the lines it
+added to the units and two from tme_tile2, and all eight are killed by the
+units' tile tests and ``tile2_apb``. M43's line belongs to a check of tme_hv
+rather than to the design, so its kill comes from that check's own assertion
+(the table gives the details).
 
-The eight rows add about 220 s to 240 s of CPU time to ``make mutants
-MUTANTS=ci``, close to half of it in the runs of ``tile2_apb``. A mutant now
-starts as soon as the clean run of its own test has passed, so the clean run of
-``tile2_apb``, the longest of them, holds back only its own two rows. We have
-measured the lane only on a machine busy with other work (a load average of 30
-to 45 on eight cores), beside the revision without the new rows and with four
-jobs each. It took 788 s against 781 s. In both runs M30 and M37 reached the
-300 s wall-clock limit of a run, which the lane counts as a failure. Their
-faults left the testbench waiting until its own time limit, 10 and 20 million
-cycles on. The output and bi-prediction testbenches now bound every CTU at
-four times its mean cycles, worked out from the job's own settings, which
-kills M30 at cycle 4,440 and M37 at cycle 4,897. With that, the lane took
-251 s in ``.ci/run`` beside the other two lanes.
+A mutant starts as soon as the clean run of its own test has passed, so the
+clean run of ``tile2_apb``, the longest of them, holds back only its own two
+rows. A run that reaches the 300 s wall-clock limit counts as a failure of
+the lane, so the output and bi-prediction testbenches bound every CTU at four
+times its mean cycles, worked out from the job's own settings. A mutant that
+stalls a CTU then fails in cycles rather than at the testbench's own time
+limit (M30 at cycle 4,440 and M37 at cycle 4,897).
 
 CI run time
 -----------
@@ -1306,154 +1296,45 @@ share the second, and the proofs and the mutants the third. Coverage runs at a
 lower priority, because its tests have two hours each, while a test of ``make
 test`` fails after 1,800 s and a proof after 900 s of wall time. It therefore
 gets the cores mostly after the tests have ended and is the last lane to
-finish.
+finish. Each target prints its own log with its wall and CPU time, and the
+README gives the time of the latest full run. The requirements aim at half
+an hour for CI.
 
-On a clean clone with an empty HOME, on a machine of eight cores, the run of
-the previous revision took 1,934 s (32 minutes) and 14,635 s of CPU time,
-with every target passing (``make test`` 945 s and ``make coverage`` 1,916 s of
-wall time). The run of this revision, on a clean clone with an empty HOME but
-on a machine of eight cores that was also running a layout and its proof,
-took 4,082 s (68 minutes) and 21,968 s of CPU time, with every target passing.
-It has not been timed on a clean machine. The requirements aim at half an hour
-for CI.
+The coverage list holds only the models and tests that add a point (see
+Coverage). It runs in its own order, the small build's top-level tests
+first, then the large build's, then the unit tests, whose models are built
+last, so that no slot waits for the large model while the small one is ready.
+``.ci/run`` updates the package index only when a package is missing.
 
-.. list-table:: Targets of ``.ci/run`` in this revision's run, beside a layout
-   :header-rows: 1
+Every test runs on one simulator thread, the long runs marked ``+long`` too,
+which start first (Team tools, Simulation). Of the long runs, the five tile
+measurements start first. Their pictures are 7680 wide, twice the width of
+the other long runs, and the two latency figures are the longest runs of the
+list. The reference model's C sources are built once per run rather than
+once per test. Lint checks the builds side by side and the RAM wrappers once,
+and checks the tile build within tme_tile2, which places its top twice with
+no parameters, so the wall time of ``make lint`` is that of the tme_tile2
+check alone.
 
-   * - Target
-     - Wall time
-     - CPU time
-   * - ``make lint``
-     - 174 s
-     - 149 s
-   * - ``make elab``
-     - 18 s
-     - 13 s
-   * - ``make test``
-     - 2,850 s
-     - 13,245 s
-   * - ``make coverage``
-     - 4,081 s
-     - 6,845 s
-   * - ``make formal``
-     - 663 s
-     - 1,101 s
-   * - ``make mutants MUTANTS=ci``
-     - 580 s
-     - 616 s
-
-``make test`` ran 246 lines, 243 passing and the three listed failures.
-Coverage built its 18 models in 3,827 s of CPU time, the longest in 3,155 s
-of wall time at the lane's lower priority.
-
-Since coverage is the last lane to finish, its list now holds only the models
-and tests that add a point. A ``make coverage`` run of the previous list (162
-tests in 27 models, ``JOBS=4``, on a machine shared with other runs) gave the
-data, from which ``dv/coverage_redundant.py`` kept 47 tests in 18 models. Nine
-unit models left, which took 1,535 s of CPU time to build, and 115 tests, of
-which the large build's top-level tests took 3,620 s. Every RTL line and cover
-point that the full list hit is still hit (see Coverage). The figures of the
-current list were first computed from that run's own time files, and a
-``make coverage`` run of the current list then measured them.
-
-.. list-table:: Coverage lists (``make coverage``)
-   :header-rows: 1
-
-   * - List
-     - Models
-     - Tests
-     - Model builds, CPU time
-     - Tests, CPU time
-     - Total CPU time
-   * - Previous list, measured
-     - 27
-     - 162
-     - 4,033 s
-     - 5,586 s
-     - 9,619 s
-   * - Current list, computed from that run
-     - 18
-     - 47
-     - 2,498 s
-     - 1,400 s
-     - 3,898 s
-   * - Current list, measured
-     - 18
-     - 47
-     - 2,280 s
-     - 1,147 s
-     - 3,437 s
-
-The measured total is that of the whole target, the report included. The run
-of the current list took 913 s of wall time with ``JOBS=4``, on the same
-shared machine under a lighter load than the first run. ``.ci/run`` has not
-been timed with the new list.
-
-Two smaller changes remove waits. The runner used to order the coverage list
-as it orders ``make test``, with the large build's top-level tests ahead of
-the small build's, so all four slots of the run above waited 281 s for the
-large model while the small model stood ready. The coverage list now runs in
-its own order, the small build's top-level tests first, then the large
-build's, then the unit tests, whose models are built last. ``.ci/run`` also
-updates the package index only when a package is missing. On the machine
-above the update took 9 s and the install of packages already present 19 s,
-and the whole install step now takes 3 s.
-
-The simulator runs each test on one thread, the long runs marked ``+long``
-too, which start first. Its default thread counts spent up to twice the CPU
-time on the same run with no gain in wall time once eight tests shared the
-cores, and a second thread still cost a long run 5% to 25% more (Team tools,
-Simulation). The reference model's C sources are built once per run rather
-than once per test.
-
-The tile split added about 3,700 s of CPU time to ``make test``, 2,300 s of it
-in the tile measurements. On the tile split's first revision the target took
-1,504 s of wall time and 10,581 s of CPU time (231 tests, beside a layout for
-its first 20 minutes), and ``make lint`` took 275 s. We then made three
-changes to the test lane:
-
-* The long runs take one simulator thread instead of two. The tile throughput
-  and latency-200 runs gave the same cycle counts on one thread as on two.
-* Of the long runs, the five tile measurements start first. Their pictures
-  are 7680 wide, twice the width of the other long runs, and the two latency
-  figures are the longest runs of the list at about 600 s of CPU time each.
-* Lint checks the builds side by side and the RAM wrappers once, and checks
-  the tile build within tme_tile2, which places its top twice with no
-  parameters. A width fault and an unused signal placed in a copy of the tile
-  build's top were both reported in the check of tme_tile2, by Verilator in
-  each case and by slang for the width. On a machine shared with several
-  layouts ``make lint`` took 197 s of CPU time against 280 s, and its wall
-  time is now that of the tme_tile2 check alone.
-
-We also tried running each tile of a measurement in a line of its own, so
-that the halves run side by side. This was done while refinement still freed
-a group's patch buffer after the write-out of its winners. The left tile gave
-the same cycle counts as in the run of both tiles, but the right tile took
-3,101.6 and 3,141.4 cycles per CTU at read latencies 64 and 200, against
-3,100.1 and 3,141.0 after the left tile. The engine's read arbiter started
-the right tile from the same stream in both runs. We put the difference down to the memory model, which
-returns the bursts of several ready IDs in a random order from a random
-stream that the left tile has advanced in the one run and not in the other.
-A line of its own also added about 70 s of CPU time for the compile and the
-picture, so each measurement keeps both tiles in one run.
-
-The reference-read figure keeps its own run on a picture of 1536x384. The
-throughput pictures have two CTU rows, so that no CTU's window lies inside the
-picture vertically and they have no interior CTU to count.
+Each tile measurement runs both tiles in one line of ``dv/tests.list``. A
+line per tile would add about 70 s of CPU time for the compile and the
+picture. The reference-read figure keeps its own run on a picture of
+1536x384, because the throughput pictures have two CTU rows, so that no
+CTU's window lies inside the picture vertically and they have no interior
+CTU to count.
 
 A coverage build spends most of its time in the C++ compiler, on a few
 functions of 50,000 to 61,000 lines. We split them at 2,000 statements and
 compile the hot code at -O1, which builds the refinement unit's model in 126 s
-instead of 198 s at Verilator's default, with a test as fast and the same
-coverage file. Every C++ file of a model loads its precompiled header, which
-is 130 MB in the large build and takes about a second to load, so the models
-are written in files of 60,000 statements. Verilator's run-time library is
-the same for every model, so the first model that needs an object of it
-compiles it and the others copy it, which saves about 30 s of CPU time per
-model. The 18 models of the current list took 2,498 s of CPU time to build
-in the run above. The tme_bi testbench is the slowest, because Verilator
-inlines the testbench's functions into its one timed process, which becomes
-144,000 lines long.
+instead of 198 s at Verilator's default (``make coverage``), with a test as
+fast and the same coverage file. Every C++ file of a model loads its
+precompiled header, which is 130 MB in the large build and takes about a
+second to load, so the models are written in files of 60,000 statements.
+Verilator's run-time library is the same for every model, so the first model
+that needs an object of it compiles it and the others copy it, which saves
+about 30 s of CPU time per model. The tme_bi testbench is the slowest, because
+Verilator inlines the testbench's functions into its one timed process, which
+becomes 144,000 lines long.
 
 A busy test runs about as fast in Verilator as in the simulator, but an idle
 cycle costs far more, because Verilator evaluates the whole model on every
