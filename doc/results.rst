@@ -1265,12 +1265,17 @@ bound.
 Mutants
 -------
 
-``make mutants`` applies the 46 rows of the mutant table (Mutants, in
-``dv/mutants/``), drawn with ``shuf`` across every unit and half of them in
-control logic, each to a copy of the RTL. 43 are killed by their test, one is
-proved equivalent and two are waived with their reasons in the table.
-``dv/mutants/ci_units.txt`` names every unit, so ``make mutants MUTANTS=ci``
-in CI runs every row.
+``make mutants`` applies the 60 mutants of the mutant table (Mutants, in
+``dv/mutants/``), each to a copy of the RTL. 46 were drawn with ``shuf``
+across every unit, half of them in control logic, and 14 put back one of the
+bugs that the tests of the abort at a job's end, the record events and the
+STEP reads were written for. 57 are killed by their test, one is proved
+equivalent and two are waived with their reasons in the table, and none
+survives. ``dv/mutants/ci_units.txt`` names every unit and six of the 14
+regression mutants, so ``make mutants MUTANTS=ci`` in CI runs 52 of them
+(49 killed, 1 equivalent, 2 waived). The other eight run the large-build and
+tme_tile2 tests, or run to the testbench's cycle watchdog, at 32 s to 121 s of
+CPU time each.
 
 Eight of the rows (M42 to M49) cover the tile split, six from the lines it
 added to the units and two from tme_tile2, and all eight are killed by the
