@@ -1267,9 +1267,9 @@ Mutants
 
 ``make mutants`` applies the 60 mutants of the mutant table (Mutants, in
 ``dv/mutants/``), each to a copy of the RTL. 46 were drawn with ``shuf``
-across every unit, half of them in control logic, and 14 put back one of the
-bugs that the tests of the abort at a job's end, the record events and the
-STEP reads were written for. 57 are killed by their test, one is proved
+across every unit, half of them in control logic, and 14 are the regression
+mutants of the abort at a job's end, the record events and the STEP reads
+that the table describes. 57 are killed by their test, one is proved
 equivalent and two are waived with their reasons in the table, and none
 survives. ``dv/mutants/ci_units.txt`` names every unit and six of the 14
 regression mutants, so ``make mutants MUTANTS=ci`` in CI runs 52 of them
