@@ -648,6 +648,7 @@ task test_spec_events();
   int offsets[5] = '{-1, 0, 1, 2, 3};
   longint budget_lag = -1;
   longint abort_lag = -1;
+  int unsigned no_accesses[$];
   fork
     timing.run();
   join_none
@@ -668,7 +669,7 @@ task test_spec_events();
 
   // Accesses at the end of a drain. The runs from D - 2 put one access on D + 1, which shows
   // D - 1, and those from D - 1 one on D + 2, which shows D.
-  events_drain_end(0, {}, abort_lag);
+  events_drain_end(0, no_accesses, abort_lag);
   events_drain_end(-2, '{RegAbort, RegAbort, RegAbortInfo, RegIntStatus}, abort_lag);
   events_drain_end(-1, '{RegAbort, RegAbort, RegAbortInfo, RegIntStatus}, abort_lag);
   events_drain_end(0, '{RegAbort, RegAbort, RegAbortInfo}, abort_lag);
