@@ -36,10 +36,20 @@ if [[ -n ${EQUIV_STAGES:-} ]]; then
   # stages come packed in one gzip member, and the checker reads no second member and takes the
   # header's time field as the unpacked length. Their boxes go inside the member, and that
   # field grows by the length of the boxes.
+  # A stage already declares the boxes that synthesis kept (SYNTH_BLACKBOXES), such as the
+  # hardened blocks of tme_fme, and the checker also leaves out a ladder with a module defined
+  # twice, so a stage gets only the boxes that it lacks.
   for stage in $(awk '$1 == "stage" { print $3 }' "$out/in/stages/ladder.txt"); do
     file=$out/in/stages/$stage
+    boxes=$out/in/stage_boxes.v
+    { gzip -dc "$file" 2> /dev/null || cat "$file"; } | awk '
+      NR == FNR { if ($1 == "module") { name = $2; sub(/\(.*/, "", name); defined[name] = 1 }; next }
+      /^\(\*/ { held = held $0 "\n"; next }
+      $1 == "module" { name = $2; sub(/\(.*/, "", name); skip = name in defined; if (!skip) printf "%s", held; held = "" }
+      !skip { print }
+      $1 == "endmodule" { skip = 0 }' - "$out/in/ref.v.boxes" > "$boxes"
     if gzip -t "$file" 2> /dev/null; then
-      python3 - "$file" "$out/in/ref.v.boxes" <<'PACK'
+      python3 - "$file" "$boxes" <<'PACK'
 import struct, sys, zlib
 
 path, boxes = sys.argv[1:]
@@ -59,9 +69,10 @@ header = raw[:4] + struct.pack("<I", struct.unpack("<I", raw[4:8])[0] + len(extr
 open(path, "wb").write(header + body + trailer)
 PACK
     else
-      cat "$out/in/ref.v.boxes" >> "$file"
+      cat "$boxes" >> "$file"
     fi
   done
+  rm -f "$out/in/stage_boxes.v"
 fi
 
 cat > "$out/job.yaml" <<JOB
