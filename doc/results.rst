@@ -641,7 +641,7 @@ pins of the flops.
      - no final timing
      - no final timing
      - no final timing
-     - not proved (see below)
+     - no answer in 3,000 s (see below)
 
 All units but tme_bi are of the small build. Every unit meets every limit but
 tme_fme (see tme_fme and its hardened blocks) and tme_win, which misses hold
@@ -792,15 +792,15 @@ can cross them on M8 and M9.
      - 101 s, 0.7 GB
    * - tme_fme around the blocks
      - 291,397 before fill
-     - 39, two of them shorts, on which extraction stops
+     - 39, one of them a short between two nets, on which extraction stops
      - no final timing (-683.0 at WC after the repair after routing)
      - no final timing (+5.4 after that repair)
      - no final timing
      - no final timing
      - 127.9 / 78.5 after the clock tree
      - no final timing (329 pins at or over limits after that repair)
-     - not proved (see below)
-     - 17.5 minutes, 8.5 GB
+     - no answer in 3,000 s (see below)
+     - 35.6 minutes, 8.5 GB
 
 Instances count the fill and tap cells. A block's figures are those of its
 layout alone, where its ports take the budgets of the SDC. The blocks were
@@ -841,14 +841,17 @@ the RAMs, over them on M8 and M9 or under them, and the loader's 2,560 such
 wires did not fit there. In a column these wires run beside the RAMs.
 
 The column does not close either. In this revision's run (``make pnr
-UNIT=tme_fme BUILD=small``, 17.5 minutes, 8.5 GB, ``PNR_JOBS=3``) detailed
-routing left 61 violations after 6 rounds, and the repair after routing and
-``finish_route`` left 39. Two of them are nets that touch another net's metal,
-on which extraction stops (RCX-0577), so the layout has no final timing and
-no summary. The routed design missed setup by 683.0 ps at WC after five rounds
-of the repair after routing, with hold met by 5.4 ps and 329 pins at or over
-their slew or load limits. The patch read is the reason. After global routing
-the worst path runs from the half select's read register
+UNIT=tme_fme BUILD=small``, 35.6 minutes, 8.5 GB, ``PNR_JOBS=3``, on a machine
+shared with other work) detailed routing left 52 violations after 10 rounds,
+and the repair after routing and ``finish_route`` left 39. These are 37
+minimum-step faults on M8, one on M9 and one short on M6, where two nets
+touch. Extraction stops at that short (RCX-0577), so the layout has no final
+timing and no summary. Two runs of this revision gave the same figures. The
+routed design missed setup by 683.0 ps at WC after five rounds of the repair
+after routing (four kept, one undone), with hold met by 5.4 ps. 329 pins were
+at or over their slew or load limits with the repair's margins, and 26 of them
+over the library's own limits. The patch read is the reason. At the end of the repair after global
+routing the worst path runs from the half select's read register
 (``u_patches.read_buffer_q``) into the interpolator's ``patch_i`` and misses
 setup by 358.9 ps, where the SDC gives the select and the wires 10% of the
 period (260 ps), because the read of the top patch RAM comes from the top of
@@ -863,8 +866,15 @@ result RAM, 127.9 ps after the edge at WC and 78.5 ps at BC. The flow's hold
 repair stopped at its buffer limit after 37,043 buffers, ``syn/repair_hold.tcl``
 added 42,682 and the repair after global routing 27,019.
 
-``make equiv UNIT=tme_fme BUILD=small`` has not been run on this layout, so
-tme_fme is not proved equal to its RTL with the blocks as black boxes.
+The flow writes the routed netlist before the final extraction, so the
+proof can run although the layout has no final timing. ``make equiv
+UNIT=tme_fme BUILD=small`` gave no answer (exit 2) when its budget of 3,000 s
+ran out, so tme_fme is not proved equal to its RTL with the blocks as black
+boxes. With the stages of tme_fme's own synthesis as hints the job took
+2,993 s (4,315 s of CPU time) and 4.8 GB, and 159,688 compare points were
+still open at the end. The checker found no relation between the registers.
+It suggests the weaker claim in which the registers that no reset sets may
+hold any value once the reset ends, which has not been tried on tme_fme.
 
 Macro placement
 ~~~~~~~~~~~~~~~
